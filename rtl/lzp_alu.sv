@@ -1,0 +1,23 @@
+// =============================================================================
+// lzp_alu.sv : modular add and subtract, compare, select, shifts
+// =============================================================================
+
+module lzp_alu
+  import lzp_pkg::*;
+#(
+  parameter lzp_cfg_t Cfg   = LzpCfg,
+  parameter type      req_t = lzp_dp_req_t,
+  parameter type      rsp_t = lzp_dp_rsp_t
+) (
+  input  logic       clk_i,
+  input  logic       rst_ni,
+
+  input  lzp_curve_t curve_i,
+
+  input  logic       req_valid_i,
+  input  req_t       req_i,
+
+  output logic       rsp_valid_o,
+  output rsp_t       rsp_o
+);
+endmodule

@@ -1,0 +1,25 @@
+// =============================================================================
+// lzp_inv.sv : constant-time field inversion
+// =============================================================================
+
+module lzp_inv
+  import lzp_pkg::*;
+#(
+  parameter lzp_cfg_t Cfg   = LzpCfg,
+  parameter type      req_t = lzp_dp_req_t,
+  parameter type      rsp_t = lzp_dp_rsp_t
+) (
+  input  logic       clk_i,
+  input  logic       rst_ni,
+
+  input  lzp_curve_t curve_i,
+
+  input  logic       req_valid_i,
+  output logic       req_ready_o,
+  input  req_t       req_i,
+
+  output logic       rsp_valid_o,
+  input  logic       rsp_ready_i,
+  output rsp_t       rsp_o
+);
+endmodule
