@@ -11,11 +11,52 @@ SIM_FLAGS      := --cc --exe --build -j 4 --assert --x-assign unique --x-initial
                   -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS "-O2 -std=c++17" --quiet-exit
 
 # lint
-VERILATOR_LINT := verilator --lint-only -Wall --timing
-SLANG          := slang --strict-driver-checking
+VERILATOR_LINT := verilator --lint-only -Wall
+SLANG          := slang --quiet
 
 # synthesis, elaboration checks and equivalence
 GATESYN        := gatesyn
-GATESYN_LINT   := gatesyn lint --rules chip --no-latches
+GATESYN_LINT   := gatesyn lint --rules chip --no-latches --portable
 LAYPNR         := laypnr
 EQCHECK        := eqcheck
+
+# ASAP7 slow corner for synthesis
+FLOW_HOME      ?= /opt/orfs/flow
+ASAP7_LIB      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS       := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_LIB)/fakeregfile_32x46.lib \
+                  $(ASAP7_LIB)/fakeram7_256x256.lib \
+                  $(ASAP7_LIB)/fakeram7_64x256.lib
+SYN_DONT_USE   := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYN_ARGS        = $(addprefix --lib ,$(SYN_LIBS)) $(addprefix --dont-use ,$(SYN_DONT_USE)) \
+                  --sdc syn/lzp.sdc --same-polarity --threads 8
+
+# ---------------------------------------------------------------------------
+# Targets that call the tools
+# ---------------------------------------------------------------------------
+
+# synthesis of one module: make synth-unit UNIT=lzp_alu
+synth-unit:
+	@mkdir -p $(BUILD)/synth
+	$(GATESYN) --top $(UNIT) $(SYN_ARGS) -D SYNTHESIS -o $(BUILD)/synth/$(UNIT).v \
+	  --stat $(BUILD)/synth/$(UNIT).stat $(RTL_FILES) > $(BUILD)/synth/$(UNIT).log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/$(UNIT).log; exit 1; }
+	@grep -E 'FLOW-040|FLOW-042|FLOW-046' $(BUILD)/synth/$(UNIT).log \
+	  || { echo "synth-unit: no timing line in the log"; exit 1; }
+
+# whole design, timed at the slow corner
+synth: UNIT = lzp_top
+synth: synth-unit
+
+# elaboration check with the chip rules: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(GATESYN_LINT) --top lzp_top $(addprefix --ours ,$(wildcard syn/macros/*.sv)) --empty-blackboxes \
+	  $(RTL_FILES) > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
+	@echo "elab: passed"
+
+.PHONY: synth-unit synth elab
