@@ -29,3 +29,9 @@ lint:
 	$(SLANG) --top lzp_top $(RTL_FILES)
 	$(SLANG) --top lzp_top -DSYNTHESIS $(MACROS) $(RTL_FILES)
 	@echo "lint: passed"
+
+# quick build check, used before a mutant's test
+lint-verilator:
+	$(VERILATOR_LINT) -Wno-fatal --top-module lzp_top lint/waivers.vlt $(RTL_FILES)
+
+.PHONY: lint-verilator
