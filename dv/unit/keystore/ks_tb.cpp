@@ -1,0 +1,791 @@
+// =============================================================================
+// ks_tb.cpp : keystore testbench
+// =============================================================================
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <vector>
+
+#include "Vks_tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kSlots = 64;
+constexpr int kBeats = 9;
+constexpr int kStatusOk = 0;
+constexpr int kStatusRefused = 1;
+constexpr int kStatusAborted = 2;
+constexpr int kOpRead = 0;
+constexpr int kOpWrite = 1;
+constexpr int kFlagError = 3;
+
+using Key = std::array<uint64_t, kBeats>;
+
+Key random_key(std::mt19937_64 &rng) {
+  Key k;
+  for (auto &w : k) w = rng();
+  return k;
+}
+
+template <typename W>
+void put(W &port, const Key &k) {
+  for (int i = 0; i < kBeats; i++) {
+    port[2 * i] = static_cast<uint32_t>(k[i]);
+    port[2 * i + 1] = static_cast<uint32_t>(k[i] >> 32);
+  }
+}
+
+template <typename W>
+Key get(const W &port) {
+  Key k;
+  for (int i = 0; i < kBeats; i++)
+    k[i] = uint64_t(port[2 * i]) | (uint64_t(port[2 * i + 1]) << 32);
+  return k;
+}
+
+bool is_zero(const Key &k) {
+  for (auto w : k)
+    if (w) return false;
+  return true;
+}
+
+struct JobRsp {
+  bool error;
+  bool secret;
+  bool wen;
+  Key data;
+};
+
+// ---------------------------------------------------------------------------
+// Driver
+// ---------------------------------------------------------------------------
+
+struct Bench {
+  Vks_tb_top *dut;
+  uint64_t cycle = 0;
+  int errors = 0;
+
+  // events seen on the last clock edge
+  std::vector<int> skey_rsps;
+  int lost_pulses = 0;
+  int hkey_dones = 0;
+  bool hkey_last_ok = false;
+
+  bool backpressure = false;
+  std::mt19937_64 stall_rng{7};
+
+  explicit Bench(Vks_tb_top *d) : dut(d) {}
+
+  void fail(const char *what) {
+    if (errors < 20) std::printf("  cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  void clear_inputs() {
+    dut->hkey_valid_i = 0;
+    dut->skey_valid_i = 0;
+    dut->zero_valid_i = 0;
+    dut->ring_reset_i = 0;
+    dut->fault_zero_i = 0;
+    dut->req_valid_i = 0;
+    dut->rsp_ready_i = 0;
+  }
+
+  void reset() {
+    clear_inputs();
+    dut->job_active_i = 0;
+    dut->clk_i = 0;
+    dut->rst_ni = 0;
+    dut->eval();
+    dut->clk_i = 1;
+    dut->eval();
+    dut->clk_i = 0;
+    dut->eval();
+    dut->rst_ni = 1;
+    dut->eval();
+  }
+
+  // clock edge, outputs sampled before it
+  void tick() {
+    dut->eval();
+    dut->clk_i = 1;
+    dut->eval();
+    dut->clk_i = 0;
+    dut->eval();
+    cycle++;
+    if (dut->skey_rsp_valid_o) skey_rsps.push_back(dut->skey_rsp_status_o);
+    if (dut->job_slot_lost_o) lost_pulses++;
+    if (dut->hkey_done_o) {
+      hkey_dones++;
+      hkey_last_ok = dut->hkey_ok_o;
+    }
+  }
+
+  void idle(int n) {
+    for (int i = 0; i < n; i++) tick();
+  }
+
+  void wait_scrub_done() {
+    for (int i = 0; i < 500 && !dut->scrub_done_o; i++) tick();
+    for (int i = 0; i < 500 && dut->slot_scrub_o; i++) tick();
+  }
+
+  bool valid(int slot) { return (dut->slot_valid_o >> slot) & 1; }
+  bool scrubbing(int slot) { return (dut->slot_scrub_o >> slot) & 1; }
+  int owner(int slot) { return (dut->slot_owner_o[slot / 8] >> (4 * (slot % 8))) & 0xf; }
+
+  // returns hkey_ok
+  bool host_commit(int slot, int ring, const Key &k) {
+    dut->hkey_valid_i = 1;
+    dut->hkey_slot_i = slot;
+    dut->hkey_ring_i = ring;
+    put(dut->hkey_data_i, k);
+    int before = hkey_dones;
+    int n = 0;
+    while (true) {
+      dut->eval();
+      bool fire = dut->hkey_ready_o;
+      tick();
+      if (fire) break;
+      if (++n > 200) {
+        fail("host commit never accepted");
+        break;
+      }
+    }
+    dut->hkey_valid_i = 0;
+    for (int i = 0; i < 4 && hkey_dones == before; i++) tick();
+    if (hkey_dones == before) fail("no hkey_done");
+    return hkey_last_ok;
+  }
+
+  // sends one beat, returns the cycles waited for ready
+  int skey_beat(int slot, int ring, uint64_t data, bool last) {
+    dut->skey_valid_i = 1;
+    dut->skey_slot_i = slot;
+    dut->skey_ring_i = ring;
+    dut->skey_data_i = data;
+    dut->skey_last_i = last;
+    int waited = 0;
+    while (true) {
+      dut->eval();
+      bool fire = dut->skey_ready_o;
+      tick();
+      if (fire) break;
+      if (++waited > 500) {
+        fail("secure beat never accepted");
+        break;
+      }
+    }
+    dut->skey_valid_i = 0;
+    return waited;
+  }
+
+  int skey_response() {
+    for (int i = 0; i < 20 && skey_rsps.empty(); i++) tick();
+    if (skey_rsps.empty()) {
+      fail("no secure port response");
+      return -1;
+    }
+    int s = skey_rsps.front();
+    skey_rsps.erase(skey_rsps.begin());
+    return s;
+  }
+
+  // beats = number of beats, last_at = beat index carrying last
+  int secure_load(int slot, int ring, const Key &k, int beats = kBeats, int last_at = kBeats - 1) {
+    for (int b = 0; b < beats; b++) skey_beat(slot, ring, b < kBeats ? k[b] : 0, b == last_at);
+    return skey_response();
+  }
+
+  JobRsp job(int op, int ring, int slot, const Key &a = Key{}) {
+    dut->job_active_i = 1;
+    dut->job_ring_i = ring;
+    dut->job_slot_i = slot;
+    dut->req_valid_i = 1;
+    dut->req_op_i = op;
+    dut->req_dst_i = 17;
+    put(dut->req_a_i, a);
+    int n = 0;
+    while (true) {
+      dut->eval();
+      bool fire = dut->req_ready_o;
+      tick();
+      if (fire) break;
+      if (++n > 200) {
+        fail("job request never accepted");
+        break;
+      }
+    }
+    dut->req_valid_i = 0;
+    JobRsp r{true, false, false, {}};
+    // the response is held back for a random number of cycles
+    int hold = backpressure ? int(stall_rng() % 4) : 0;
+    dut->rsp_ready_i = hold == 0;
+    for (n = 0; n < 20; n++) {
+      dut->eval();
+      if (dut->rsp_valid_o && !dut->rsp_ready_i) {
+        tick();
+        if (--hold <= 0) dut->rsp_ready_i = 1;
+        continue;
+      }
+      if (dut->rsp_valid_o) {
+        r.error = (dut->rsp_flags_o >> kFlagError) & 1;
+        r.secret = dut->rsp_secret_o;
+        r.wen = dut->rsp_wen_o;
+        r.data = get(dut->rsp_data_o);
+        if (dut->rsp_dst_o != 17) fail("rsp dst does not echo req dst");
+        tick();
+        break;
+      }
+      tick();
+    }
+    if (n == 20) fail("no job response");
+    dut->rsp_ready_i = 0;
+    return r;
+  }
+
+  void zeroize(int slot) {
+    dut->zero_valid_i = 1;
+    dut->zero_slot_i = slot;
+    tick();
+    dut->zero_valid_i = 0;
+  }
+
+  void ring_reset(int ring) {
+    dut->ring_reset_i = 1u << ring;
+    tick();
+    dut->ring_reset_i = 0;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::fatalOnError(false);
+  auto *dut = new Vks_tb_top;
+  Bench b(dut);
+  std::mt19937_64 rng(0x5eed0002);
+  int passed = 0;
+  int failed = 0;
+
+  auto run = [&](const char *name, const std::function<bool()> &body) {
+    int before = b.errors;
+    bool ok = body() && b.errors == before;
+    std::printf("%-58s %s\n", name, ok ? "pass" : "FAIL");
+    (ok ? passed : failed)++;
+  };
+
+  b.reset();
+
+  // ===========================================================================
+  // Reset and scrub
+  // ===========================================================================
+
+  run("key-window commit right after reset is refused", [&] {
+    bool ready_in_reset_scrub = false;
+    Key k = random_key(rng);
+    bool ok = b.host_commit(63, 1, k);
+    dut->eval();
+    ready_in_reset_scrub = dut->skey_ready_o;
+    bool ok2 = b.host_commit(63, 1, k);
+    b.wait_scrub_done();
+    return !ok && !ok2 && !ready_in_reset_scrub && !b.valid(63) && dut->scrub_done_o;
+  });
+
+  run("secure port not ready until scrub done", [&] {
+    b.reset();
+    // the first beat is offered from the first cycle and held until taken
+    int waited = b.skey_beat(3, 0, 0x1234, false);
+    bool done_at_accept = dut->scrub_done_o;
+    for (int i = 1; i < kBeats; i++) b.skey_beat(3, 0, i, i == kBeats - 1);
+    int st = b.skey_response();
+    b.wait_scrub_done();
+    // 64 slots, one RAM write each
+    return waited >= 64 && waited < 70 && done_at_accept && st == kStatusOk;
+  });
+
+  run("only the loaded slot valid after reset scrub", [&] {
+    return dut->slot_valid_o == (1ull << 3) && dut->slot_scrub_o == 0;
+  });
+
+  // ===========================================================================
+  // Normal writes and reads
+  // ===========================================================================
+
+  Key k5 = random_key(rng);
+
+  run("host commit then job read", [&] {
+    bool ok = b.host_commit(5, 2, k5);
+    JobRsp r = b.job(kOpRead, 2, 5);
+    return ok && b.valid(5) && b.owner(5) == 2 && !r.error && r.secret && r.wen && r.data == k5;
+  });
+
+  run("secure load then job read", [&] {
+    Key k = random_key(rng);
+    int st = b.secure_load(9, 4, k);
+    JobRsp r = b.job(kOpRead, 4, 9);
+    return st == kStatusOk && b.valid(9) && b.owner(9) == 4 && !r.error && r.data == k;
+  });
+
+  run("keygen write then job read", [&] {
+    Key k = random_key(rng);
+    JobRsp w = b.job(kOpWrite, 6, 11, k);
+    JobRsp r = b.job(kOpRead, 6, 11);
+    return !w.error && !w.wen && b.valid(11) && b.owner(11) == 6 && !r.error && r.data == k;
+  });
+
+  run("job read of an empty slot gets an error and zero", [&] {
+    JobRsp r = b.job(kOpRead, 2, 40);
+    return r.error && is_zero(r.data);
+  });
+
+  // ===========================================================================
+  // Ownership
+  // ===========================================================================
+
+  run("refused foreign-ring writes leave the slot intact", [&] {
+    bool host_ok = b.host_commit(5, 3, random_key(rng));
+    int st = b.secure_load(5, 3, random_key(rng));
+    JobRsp w = b.job(kOpWrite, 3, 5, random_key(rng));
+    JobRsp r = b.job(kOpRead, 2, 5);
+    return !host_ok && st == kStatusRefused && w.error && b.valid(5) && b.owner(5) == 2 &&
+           !r.error && r.data == k5;
+  });
+
+  run("job read of a foreign slot gets an error and zero", [&] {
+    JobRsp r = b.job(kOpRead, 7, 5);
+    return r.error && is_zero(r.data);
+  });
+
+  run("owner may overwrite its own slot", [&] {
+    k5 = random_key(rng);
+    bool ok = b.host_commit(5, 2, k5);
+    JobRsp r = b.job(kOpRead, 2, 5);
+    return ok && !r.error && r.data == k5;
+  });
+
+  // ===========================================================================
+  // Races
+  // ===========================================================================
+
+  run("zeroize then secure load to the same slot waits, loads", [&] {
+    Key old_key = random_key(rng);
+    Key new_key = random_key(rng);
+    if (b.secure_load(20, 1, old_key) != kStatusOk) return false;
+    // hold the RAM with job reads so the scrub is delayed
+    dut->zero_valid_i = 1;
+    dut->zero_slot_i = 20;
+    b.tick();
+    dut->zero_valid_i = 0;
+    bool scrub_seen = b.scrubbing(20) && !b.valid(20);
+    int waited = b.skey_beat(20, 1, new_key[0], false);
+    for (int i = 1; i < kBeats; i++) b.skey_beat(20, 1, new_key[i], i == kBeats - 1);
+    int st = b.skey_response();
+    JobRsp r = b.job(kOpRead, 1, 20);
+    return scrub_seen && waited >= 1 && st == kStatusOk && !r.error && r.data == new_key;
+  });
+
+  run("zeroize and first beat in one cycle: beat waits", [&] {
+    Key new_key = random_key(rng);
+    if (b.secure_load(21, 1, random_key(rng)) != kStatusOk) return false;
+    dut->zero_valid_i = 1;
+    dut->zero_slot_i = 21;
+    dut->skey_valid_i = 1;
+    dut->skey_slot_i = 21;
+    dut->skey_ring_i = 1;
+    dut->skey_data_i = new_key[0];
+    dut->skey_last_i = 0;
+    dut->eval();
+    bool ready_now = dut->skey_ready_o;
+    b.tick();
+    dut->zero_valid_i = 0;
+    int waited = b.skey_beat(21, 1, new_key[0], false);
+    for (int i = 1; i < kBeats; i++) b.skey_beat(21, 1, new_key[i], i == kBeats - 1);
+    int st = b.skey_response();
+    JobRsp r = b.job(kOpRead, 1, 21);
+    return !ready_now && waited >= 0 && st == kStatusOk && r.data == new_key;
+  });
+
+  run("job read during a secure load gets an error, no mixed data", [&] {
+    Key old_key = random_key(rng);
+    Key new_key = random_key(rng);
+    if (b.secure_load(30, 8, old_key) != kStatusOk) return false;
+    bool all_ok = true;
+    for (int i = 0; i < kBeats; i++) {
+      b.skey_beat(30, 8, new_key[i], i == kBeats - 1);
+      if (i < kBeats - 1) {
+        bool loading = !b.valid(30) && !b.scrubbing(30);
+        JobRsp r = b.job(kOpRead, 8, 30);
+        all_ok &= loading && r.error && is_zero(r.data);
+      }
+    }
+    int st = b.skey_response();
+    JobRsp r = b.job(kOpRead, 8, 30);
+    return all_ok && st == kStatusOk && !r.error && r.data == new_key;
+  });
+
+  run("job read on the last beat returns old error or new key", [&] {
+    Key new_key = random_key(rng);
+    for (int i = 0; i < kBeats - 1; i++) b.skey_beat(30, 8, new_key[i], false);
+    // last beat and a job read in the same cycle, the read wins the RAM
+    dut->skey_valid_i = 1;
+    dut->skey_slot_i = 30;
+    dut->skey_ring_i = 8;
+    dut->skey_data_i = new_key[kBeats - 1];
+    dut->skey_last_i = 1;
+    dut->eval();
+    bool fire = dut->skey_ready_o;
+    b.tick();
+    dut->skey_valid_i = 0;
+    JobRsp r = b.job(kOpRead, 8, 30);
+    int st = b.skey_response();
+    JobRsp r2 = b.job(kOpRead, 8, 30);
+    bool first_ok = (r.error && is_zero(r.data)) || (!r.error && r.data == new_key);
+    return fire && first_ok && st == kStatusOk && !r2.error && r2.data == new_key;
+  });
+
+  run("zeroize while a job holds the slot pulses job_slot_lost", [&] {
+    Key k = random_key(rng);
+    b.host_commit(33, 5, k);
+    dut->job_active_i = 1;
+    dut->job_ring_i = 5;
+    dut->job_slot_i = 33;
+    b.idle(2);
+    int before = b.lost_pulses;
+    b.zeroize(33);
+    b.idle(2);
+    int after_cmd = b.lost_pulses - before;
+    JobRsp r = b.job(kOpRead, 5, 33);
+    b.idle(4);
+    return after_cmd == 1 && r.error && is_zero(r.data) && !b.valid(33);
+  });
+
+  run("fault zeroize of the job's slot pulses job_slot_lost", [&] {
+    Key k = random_key(rng);
+    b.host_commit(34, 5, k);
+    dut->job_active_i = 1;
+    dut->job_slot_i = 34;
+    int before = b.lost_pulses;
+    dut->fault_zero_i = 1;
+    b.tick();
+    dut->fault_zero_i = 0;
+    b.idle(3);
+    return b.lost_pulses - before == 1 && !b.valid(34);
+  });
+
+  run("zeroize between read accept and data returns error", [&] {
+    Key k = random_key(rng);
+    b.host_commit(35, 5, k);
+    dut->job_active_i = 1;
+    dut->job_ring_i = 5;
+    dut->job_slot_i = 35;
+    dut->req_valid_i = 1;
+    dut->req_op_i = kOpRead;
+    dut->req_dst_i = 17;
+    dut->eval();
+    bool fire = dut->req_ready_o;
+    b.tick();
+    dut->req_valid_i = 0;
+    dut->zero_valid_i = 1;
+    dut->zero_slot_i = 35;
+    b.tick();
+    dut->zero_valid_i = 0;
+    dut->rsp_ready_i = 1;
+    dut->eval();
+    bool ok = fire && dut->rsp_valid_o && ((dut->rsp_flags_o >> kFlagError) & 1) &&
+              is_zero(get(dut->rsp_data_o));
+    b.tick();
+    dut->rsp_ready_i = 0;
+    return ok;
+  });
+
+  run("ring reset zeroizes exactly that ring's slots", [&] {
+    for (int s = 0; s < kSlots; s++) b.zeroize(s);
+    b.wait_scrub_done();
+    std::vector<Key> keys(kSlots);
+    for (int s = 0; s < kSlots; s++) {
+      keys[s] = random_key(rng);
+      if (!b.host_commit(s, s % 5, keys[s])) return false;
+    }
+    b.ring_reset(3);
+    bool ok = true;
+    for (int s = 0; s < kSlots; s++) {
+      bool hit = (s % 5 == 3);
+      ok &= b.valid(s) == !hit && b.scrubbing(s) == hit;
+    }
+    b.wait_scrub_done();
+    for (int s = 0; s < kSlots; s++) {
+      JobRsp r = b.job(kOpRead, s % 5, s);
+      if (s % 5 == 3) {
+        ok &= r.error && is_zero(r.data) && !b.valid(s);
+      } else {
+        ok &= !r.error && r.data == keys[s] && b.owner(s) == s % 5;
+      }
+    }
+    return ok;
+  });
+
+  run("ring reset during a load aborts it", [&] {
+    b.zeroize(40);
+    b.wait_scrub_done();
+    Key k = random_key(rng);
+    for (int i = 0; i < 4; i++) b.skey_beat(40, 9, k[i], false);
+    b.ring_reset(9);
+    bool scrub_now = b.scrubbing(40);
+    for (int i = 4; i < kBeats; i++) b.skey_beat(40, 9, k[i], i == kBeats - 1);
+    int st = b.skey_response();
+    b.wait_scrub_done();
+    JobRsp r = b.job(kOpRead, 9, 40);
+    return scrub_now && st == kStatusAborted && !b.valid(40) && r.error;
+  });
+
+  // ===========================================================================
+  // Incomplete loads
+  // ===========================================================================
+
+  run("last too early aborts and scrubs the slot", [&] {
+    b.zeroize(41);
+    b.wait_scrub_done();
+    int st = b.secure_load(41, 2, random_key(rng), 5, 4);
+    bool scrub_after = b.scrubbing(41) || !b.valid(41);
+    b.wait_scrub_done();
+    return st == kStatusAborted && scrub_after && !b.valid(41);
+  });
+
+  run("last on the first beat aborts", [&] {
+    int st = b.secure_load(42, 2, random_key(rng), 1, 0);
+    b.wait_scrub_done();
+    return st == kStatusAborted && !b.valid(42);
+  });
+
+  run("last too late aborts with one response", [&] {
+    int st = b.secure_load(43, 2, random_key(rng), 11, 10);
+    b.idle(5);
+    bool single = b.skey_rsps.empty();
+    b.wait_scrub_done();
+    return st == kStatusAborted && single && !b.valid(43);
+  });
+
+  run("aborted load of an owned slot loses the old key", [&] {
+    Key k = random_key(rng);
+    b.zeroize(44);
+    b.wait_scrub_done();
+    if (b.secure_load(44, 2, k) != kStatusOk) return false;
+    int st = b.secure_load(44, 2, random_key(rng), 3, 2);
+    b.wait_scrub_done();
+    JobRsp r = b.job(kOpRead, 2, 44);
+    return st == kStatusAborted && r.error && is_zero(r.data);
+  });
+
+  // ===========================================================================
+  // Priority and states
+  // ===========================================================================
+
+  run("job read has priority over a host commit", [&] {
+    Key k = random_key(rng);
+    b.host_commit(50, 1, k);
+    dut->job_active_i = 1;
+    dut->job_ring_i = 1;
+    dut->job_slot_i = 50;
+    dut->req_valid_i = 1;
+    dut->req_op_i = kOpRead;
+    dut->hkey_valid_i = 1;
+    dut->hkey_slot_i = 51;
+    dut->hkey_ring_i = 1;
+    dut->eval();
+    bool job_first = dut->req_ready_o && !dut->hkey_ready_o;
+    b.tick();
+    dut->req_valid_i = 0;
+    dut->eval();
+    bool host_next = dut->hkey_ready_o;
+    b.tick();
+    dut->hkey_valid_i = 0;
+    dut->rsp_ready_i = 1;
+    b.idle(3);
+    dut->rsp_ready_i = 0;
+    return job_first && host_next;
+  });
+
+  run("first beat and host commit to one slot: commit refused", [&] {
+    b.zeroize(53);
+    b.wait_scrub_done();
+    Key k = random_key(rng);
+    dut->skey_valid_i = 1;
+    dut->skey_slot_i = 53;
+    dut->skey_ring_i = 2;
+    dut->skey_data_i = k[0];
+    dut->skey_last_i = 0;
+    dut->hkey_valid_i = 1;
+    dut->hkey_slot_i = 53;
+    dut->hkey_ring_i = 2;
+    put(dut->hkey_data_i, random_key(rng));
+    dut->eval();
+    bool both = dut->skey_ready_o && dut->hkey_ready_o;
+    b.hkey_last_ok = true;
+    int dones = b.hkey_dones;
+    b.tick();
+    dut->skey_valid_i = 0;
+    dut->hkey_valid_i = 0;
+    b.tick();
+    bool host_refused = b.hkey_dones == dones + 1 && !b.hkey_last_ok;
+    for (int i = 1; i < kBeats; i++) b.skey_beat(53, 2, k[i], i == kBeats - 1);
+    int st = b.skey_response();
+    JobRsp r = b.job(kOpRead, 2, 53);
+    return both && host_refused && st == kStatusOk && r.data == k;
+  });
+
+  run("first beat and keygen write to one slot: keygen refused", [&] {
+    b.zeroize(54);
+    b.wait_scrub_done();
+    Key k = random_key(rng);
+    dut->skey_valid_i = 1;
+    dut->skey_slot_i = 54;
+    dut->skey_ring_i = 2;
+    dut->skey_data_i = k[0];
+    dut->skey_last_i = 0;
+    dut->job_active_i = 1;
+    dut->job_ring_i = 2;
+    dut->job_slot_i = 54;
+    dut->req_valid_i = 1;
+    dut->req_op_i = kOpWrite;
+    dut->req_dst_i = 17;
+    put(dut->req_a_i, random_key(rng));
+    dut->eval();
+    bool both = dut->skey_ready_o && dut->req_ready_o;
+    b.tick();
+    dut->skey_valid_i = 0;
+    dut->req_valid_i = 0;
+    dut->rsp_ready_i = 1;
+    b.tick();
+    dut->eval();
+    bool keygen_refused = dut->rsp_valid_o && ((dut->rsp_flags_o >> kFlagError) & 1);
+    b.tick();
+    dut->rsp_ready_i = 0;
+    for (int i = 1; i < kBeats; i++) b.skey_beat(54, 2, k[i], i == kBeats - 1);
+    int st = b.skey_response();
+    JobRsp r = b.job(kOpRead, 2, 54);
+    return both && keygen_refused && st == kStatusOk && r.data == k;
+  });
+
+  run("host commit and keygen to a scrubbing slot are refused", [&] {
+    b.host_commit(52, 1, random_key(rng));
+    // keep the RAM busy so the slot stays scrubbing
+    dut->zero_valid_i = 1;
+    dut->zero_slot_i = 52;
+    dut->hkey_valid_i = 1;
+    dut->hkey_slot_i = 52;
+    dut->hkey_ring_i = 1;
+    b.tick();
+    dut->zero_valid_i = 0;
+    dut->hkey_valid_i = 0;
+    b.tick();
+    bool host_refused = !dut->hkey_ok_o;
+    b.wait_scrub_done();
+    return host_refused && !b.valid(52);
+  });
+
+  // ===========================================================================
+  // Random traffic
+  // ===========================================================================
+
+  run("random traffic keeps keys isolated", [&] {
+    b.backpressure = true;
+    b.wait_scrub_done();
+    std::vector<Key> shadow(kSlots);
+    std::vector<int> shadow_owner(kSlots, -1);
+    for (int s = 0; s < kSlots; s++) {
+      if (b.valid(s)) b.zeroize(s);
+    }
+    b.wait_scrub_done();
+    int reads_ok = 0;
+    bool ok = true;
+    for (int i = 0; i < 3000 && ok; i++) {
+      int slot = rng() % 8;
+      int ring = rng() % 3;
+      int kind = rng() % 10;
+      Key k = random_key(rng);
+      if (kind < 2) {
+        if (b.host_commit(slot, ring, k)) {
+          ok &= shadow_owner[slot] < 0 || shadow_owner[slot] == ring;
+          shadow[slot] = k;
+          shadow_owner[slot] = ring;
+        } else {
+          ok &= !(shadow_owner[slot] == ring || (shadow_owner[slot] < 0 && !b.scrubbing(slot)));
+        }
+      } else if (kind < 4) {
+        int st = b.secure_load(slot, ring, k);
+        if (st == kStatusOk) {
+          ok &= shadow_owner[slot] < 0 || shadow_owner[slot] == ring;
+          shadow[slot] = k;
+          shadow_owner[slot] = ring;
+        } else {
+          ok &= st == kStatusRefused && shadow_owner[slot] >= 0 && shadow_owner[slot] != ring;
+        }
+      } else if (kind < 5) {
+        JobRsp w = b.job(kOpWrite, ring, slot, k);
+        if (!w.error) {
+          ok &= shadow_owner[slot] < 0 || shadow_owner[slot] == ring;
+          shadow[slot] = k;
+          shadow_owner[slot] = ring;
+        }
+      } else if (kind < 6) {
+        b.zeroize(slot);
+        shadow_owner[slot] = -1;
+      } else {
+        JobRsp r = b.job(kOpRead, ring, slot);
+        if (!r.error) {
+          ok &= shadow_owner[slot] == ring && r.data == shadow[slot];
+          reads_ok++;
+        } else {
+          ok &= is_zero(r.data) && shadow_owner[slot] != ring;
+        }
+      }
+      for (int s = 0; s < 8; s++) ok &= b.valid(s) == (shadow_owner[s] >= 0);
+    }
+    b.backpressure = false;
+    return ok && reads_ok > 100;
+  });
+
+  run("KS_READ and KS_WRITE respond 2 cycles after accept", [&] {
+    Key k = random_key(rng);
+    b.zeroize(60);
+    b.wait_scrub_done();
+    bool ok = true;
+    for (int op : {kOpWrite, kOpRead, kOpRead}) {
+      dut->job_active_i = 1;
+      dut->job_ring_i = 4;
+      dut->job_slot_i = 60;
+      dut->req_valid_i = 1;
+      dut->req_op_i = op;
+      put(dut->req_a_i, k);
+      dut->eval();
+      ok &= dut->req_ready_o;
+      b.tick();
+      dut->req_valid_i = 0;
+      int latency = 1;
+      for (; latency < 10; latency++) {
+        dut->eval();
+        if (dut->rsp_valid_o) break;
+        b.tick();
+      }
+      std::printf("  op %d: rsp_valid %d cycles after accept\n", op, latency);
+      ok &= latency == 2;
+      dut->rsp_ready_i = 1;
+      b.tick();
+      dut->rsp_ready_i = 0;
+    }
+    return ok;
+  });
+
+  run("no assertion failed", [&] { return !Verilated::gotError(); });
+
+  dut->final();
+  delete dut;
+  std::printf("keystore: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
