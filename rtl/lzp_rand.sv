@@ -35,4 +35,374 @@ module lzp_rand
   // no entropy word within the timeout
   output logic                 timeout_o
 );
+
+  localparam int unsigned ScalarWords = ScalarWidth / WordWidth;
+  localparam int unsigned BlindSteps  = WordWidth;
+  localparam int unsigned StepWidth   = $clog2(BlindSteps + 1);
+
+  typedef enum logic [2:0] {
+    StIdle  = 3'd0,
+    StDraw  = 3'd1,
+    StMul   = 3'd2,
+    StAdd   = 3'd3,
+    StReply = 3'd4
+  } state_e;
+
+  // acceptance rule of a candidate
+  typedef enum logic [1:0] {
+    CheckNone    = 2'd0,
+    CheckNonzero = 2'd1,
+    CheckRange   = 2'd2
+  } check_e;
+
+  state_e                  state_q;
+  logic [UnitOpWidth-1:0]  op_q;
+  reg_addr_t               dst_q;
+  logic                    sel_q;
+
+  // ===========================================================================
+  // Request decode
+  // ===========================================================================
+
+  logic                    req_fire;
+  logic [BitLenWidth-1:0]  req_bits;
+  logic [5:0]              req_count;
+  check_e                  req_check;
+
+  assign req_ready_o = (state_q == StIdle) && !rsp_valid_o;
+  assign req_fire    = req_valid_i && req_ready_o;
+
+  always_comb begin
+    req_bits  = BitLenWidth'(WordWidth);
+    req_count = 6'd1;
+    req_check = CheckNone;
+    case (req_i.op)
+      RN_DRAW: begin
+        req_bits  = curve_i.n_bits;
+        req_count = curve_i.candidates;
+        req_check = CheckRange;
+      end
+      RN_FIELD: begin
+        if (curve_i.field == FIELD_BINARY) begin
+          req_bits  = curve_i.m;
+          req_count = 6'd1;
+          req_check = CheckNonzero;
+        end else begin
+          req_bits  = curve_i.p_bits;
+          req_count = curve_i.field_candidates;
+          req_check = CheckRange;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Candidate collection
+  // ===========================================================================
+
+  logic [5:0]              top_bits_q;
+  logic [5:0]              count_q;
+  check_e                  check_q;
+  logic [3:0]              words_q;
+  operand_t                bound_q;
+  operand_t                result_q;
+  logic [3:0]              word_q;
+  logic [5:0]              cand_q;
+  logic                    found_q;
+  logic                    less_q;
+  logic                    nonzero_q;
+
+  logic                    ent_fire;
+  logic [WordWidth-1:0]    top_mask;
+  logic [WordWidth-1:0]    word;
+  logic [WordWidth-1:0]    bound_word;
+  logic                    word_last;
+  logic                    cand_last;
+  logic                    less;
+  logic                    nonzero;
+  logic                    accept;
+  logic                    timeout;
+  logic                    empty_draw;
+
+  assign ent_ready_o = (state_q == StDraw);
+  assign ent_fire    = ent_valid_i && ent_ready_o;
+
+  assign top_mask   = (top_bits_q == '0) ? '1 : ((WordWidth'(1) << top_bits_q) - 1'b1);
+  assign word_last  = (word_q == words_q - 1'b1);
+  assign cand_last  = (cand_q == count_q - 1'b1);
+  assign word       = word_last ? (ent_data_i & top_mask) : ent_data_i;
+
+  always_comb begin
+    bound_word = '0;
+    for (int w = 0; w < OperandWidth / WordWidth; w++) begin
+      if (word_q == 4'(w)) begin
+        bound_word = bound_q[w*WordWidth+:WordWidth];
+      end
+    end
+  end
+
+  // compare from the least significant word up, as the words arrive
+  assign less    = (word < bound_word) || ((word == bound_word) && less_q);
+  assign nonzero = nonzero_q || (word != '0);
+
+  always_comb begin
+    case (check_q)
+      CheckRange:   accept = nonzero && less;
+      CheckNonzero: accept = nonzero;
+      default:      accept = 1'b1;
+    endcase
+  end
+
+  assign empty_draw = (req_bits == '0) || (req_count == '0);
+
+  logic rsp_taken;
+
+  assign rsp_taken = rsp_valid_o && rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_bits_q <= '0;
+      count_q    <= '0;
+      check_q    <= CheckNone;
+      words_q    <= '0;
+      word_q     <= '0;
+      cand_q     <= '0;
+      found_q    <= 1'b0;
+      less_q     <= 1'b0;
+      nonzero_q  <= 1'b0;
+    end else if (req_fire) begin
+      top_bits_q <= req_bits[5:0];
+      count_q    <= req_count;
+      check_q    <= req_check;
+      words_q    <= 4'((req_bits + BitLenWidth'(WordWidth - 1)) >> 6);
+      word_q     <= '0;
+      cand_q     <= '0;
+      found_q    <= 1'b0;
+      less_q     <= 1'b0;
+      nonzero_q  <= 1'b0;
+    end else if (ent_fire) begin
+      if (word_last) begin
+        word_q    <= '0;
+        cand_q    <= cand_q + 1'b1;
+        found_q   <= found_q || accept;
+        less_q    <= 1'b0;
+        nonzero_q <= 1'b0;
+      end else begin
+        word_q    <= word_q + 1'b1;
+        less_q    <= less;
+        nonzero_q <= nonzero;
+      end
+    end
+  end
+
+  // Every candidate is drawn. Words go to the result only until one is
+  // accepted, so the kept value is the first accepted candidate.
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      bound_q  <= req_i.a;
+      result_q <= '0;
+    end else if (rsp_taken) begin
+      result_q <= '0;
+    end else if (ent_fire && !found_q) begin
+      result_q[word_q*WordWidth+:WordWidth] <= word;
+    end
+  end
+
+  // ===========================================================================
+  // Entropy timeout
+  // ===========================================================================
+
+  logic [31:0] wait_q;
+  logic        timeout_q;
+
+  assign timeout = (state_q == StDraw) && !ent_fire && (wait_q + 1'b1 >= timeout_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q    <= '0;
+      timeout_q <= 1'b0;
+    end else begin
+      if (req_fire || ent_fire) begin
+        wait_q <= '0;
+      end else if (state_q == StDraw) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (req_fire) begin
+        timeout_q <= 1'b0;
+      end else if (timeout) begin
+        timeout_q <= 1'b1;
+      end
+    end
+  end
+
+  assign timeout_o = timeout_q;
+
+  // ===========================================================================
+  // Blinding
+  // ===========================================================================
+
+  // k + r*(h*n) by 64 carry-save shift-add steps, then one 64-bit chunk of
+  // the carry-propagate add per cycle, so no add is wider than 64 bits.
+  scalar_t                 sum_q;
+  scalar_t                 carry_q;
+  scalar_t                 multiple_q;
+  logic [WordWidth-1:0]    multiplier_q;
+  logic [StepWidth-1:0]    step_q;
+  logic                    chunk_carry_q;
+
+  scalar_t                 addend;
+  logic [WordWidth:0]      chunk_sum;
+
+  assign addend    = multiplier_q[0] ? multiple_q : '0;
+  assign chunk_sum = {1'b0, sum_q[WordWidth-1:0]} + {1'b0, carry_q[WordWidth-1:0]}
+                   + (WordWidth + 1)'(chunk_carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q        <= '0;
+      chunk_carry_q <= 1'b0;
+    end else if (state_q == StMul) begin
+      step_q        <= (32'(step_q) == BlindSteps - 1) ? '0 : step_q + 1'b1;
+      chunk_carry_q <= 1'b0;
+    end else if (state_q == StAdd) begin
+      step_q        <= step_q + 1'b1;
+      chunk_carry_q <= chunk_sum[WordWidth];
+    end else begin
+      step_q        <= '0;
+      chunk_carry_q <= 1'b0;
+    end
+  end
+
+  // The nonce and the blinded scalar are cleared once the response is taken.
+  always_ff @(posedge clk_i) begin
+    if (rsp_taken) begin
+      sum_q        <= '0;
+      carry_q      <= '0;
+      multiplier_q <= '0;
+    end else if (req_fire) begin
+      sum_q      <= ScalarWidth'(req_i.a);
+      carry_q    <= '0;
+      multiple_q <= ScalarWidth'(req_i.b);
+    end else if (state_q == StDraw && ent_fire) begin
+      multiplier_q <= ent_data_i;
+    end else if (state_q == StMul) begin
+      sum_q        <= sum_q ^ carry_q ^ addend;
+      carry_q      <= ((sum_q & carry_q) | (sum_q & addend) | (carry_q & addend)) << 1;
+      multiple_q   <= multiple_q << 1;
+      multiplier_q <= multiplier_q >> 1;
+    end else if (state_q == StAdd) begin
+      sum_q   <= {chunk_sum[WordWidth-1:0], sum_q[ScalarWidth-1:WordWidth]};
+      carry_q <= carry_q >> WordWidth;
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  logic draw_done;
+  logic error_q;
+  logic scalar_valid_q;
+
+  assign draw_done = ent_fire && word_last && cand_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      error_q        <= 1'b0;
+      scalar_valid_q <= 1'b0;
+      op_q           <= '0;
+      dst_q          <= '0;
+      sel_q          <= 1'b0;
+    end else begin
+      scalar_valid_q <= 1'b0;
+      case (state_q)
+        StIdle: begin
+          if (req_fire) begin
+            op_q    <= req_i.op;
+            dst_q   <= req_i.dst;
+            sel_q   <= req_i.csel[0];
+            error_q <= 1'b0;
+            if (empty_draw) begin
+              error_q <= 1'b1;
+              state_q <= StReply;
+            end else begin
+              state_q <= StDraw;
+            end
+          end
+        end
+        StDraw: begin
+          if (draw_done) begin
+            error_q <= (op_q == RN_DRAW || op_q == RN_FIELD) && !(found_q || accept);
+            state_q <= (op_q == RN_BLIND) ? StMul : StReply;
+          end else if (timeout) begin
+            error_q <= 1'b1;
+            state_q <= StReply;
+          end
+        end
+        StMul: begin
+          if (32'(step_q) == BlindSteps - 1) begin
+            state_q <= StAdd;
+          end
+        end
+        StAdd: begin
+          if (32'(step_q) == ScalarWords - 1) begin
+            state_q        <= StReply;
+            scalar_valid_q <= 1'b1;
+          end
+        end
+        StReply: begin
+          if (rsp_ready_i) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Response
+  // ===========================================================================
+
+  always_comb begin
+    rsp_o                  = '0;
+    rsp_o.dst              = dst_q;
+    rsp_o.wen              = (op_q != RN_BLIND);
+    rsp_o.secret           = (op_q == RN_DRAW);
+    rsp_o.flags[FlagError] = error_q;
+    if (!error_q && op_q != RN_BLIND) begin
+      rsp_o.data = result_q;
+    end
+  end
+
+  assign rsp_valid_o    = (state_q == StReply);
+  assign scalar_valid_o = scalar_valid_q;
+  assign scalar_o.sel   = sel_q;
+  assign scalar_o.value = sum_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_rsp_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o));
+  a_req_op_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i |-> req_i.op inside {RN_DRAW, RN_FIELD, RN_BLIND, RN_WORD});
+  a_ent_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ent_valid_i && !ent_ready_o |=> ent_valid_i && $stable(ent_data_i));
+  a_candidates_limit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StDraw |-> cand_q < count_q && word_q < words_q);
+  a_blind_fixed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StDraw && op_q == RN_BLIND && ent_fire
+      |=> (state_q == StMul) [* BlindSteps] ##1 (state_q == StAdd) [* ScalarWords]
+          ##1 scalar_valid_o);
+  a_error_zero: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_o.flags[FlagError] |-> rsp_o.data == '0);
+  a_timeout_only_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(timeout_o) |-> $past(state_q == StDraw));
+`endif
+
 endmodule

@@ -1,0 +1,563 @@
+// =============================================================================
+// rand_tb.cpp : entropy unit testbench
+// =============================================================================
+
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/obj_mac.h>
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <vector>
+
+#include "Vrand_tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kOperandBytes = 72;
+constexpr int kScalarBytes = 80;
+constexpr int kFlagError = 3;
+constexpr int kOpDraw = 0;
+constexpr int kOpField = 1;
+constexpr int kOpBlind = 2;
+constexpr int kOpWord = 3;
+constexpr int kFieldBinary = 0;
+constexpr int kFieldPrime = 1;
+
+// ---------------------------------------------------------------------------
+// BIGNUM helpers
+// ---------------------------------------------------------------------------
+
+struct Bn {
+  BIGNUM *v;
+  Bn() : v(BN_new()) {}
+  Bn(const Bn &o) : v(BN_dup(o.v)) {}
+  Bn &operator=(const Bn &o) {
+    BN_copy(v, o.v);
+    return *this;
+  }
+  ~Bn() { BN_free(v); }
+};
+
+template <typename W>
+void put(W &port, const BIGNUM *bn, int bytes) {
+  std::vector<uint8_t> b(bytes);
+  BN_bn2lebinpad(bn, b.data(), bytes);
+  for (int i = 0; i < bytes / 4; i++)
+    port[i] = b[4 * i] | (b[4 * i + 1] << 8) | (b[4 * i + 2] << 16) | (uint32_t(b[4 * i + 3]) << 24);
+}
+
+template <typename W>
+Bn get(const W &port, int bytes) {
+  std::vector<uint8_t> b(bytes);
+  for (int i = 0; i < bytes / 4; i++)
+    for (int j = 0; j < 4; j++) b[4 * i + j] = port[i] >> (8 * j);
+  Bn r;
+  BN_lebin2bn(b.data(), bytes, r.v);
+  return r;
+}
+
+int candidates(const BIGNUM *v) {
+  int bits = BN_num_bits(v);
+  int t = 0;
+  while (t < bits && BN_is_bit_set(v, bits - 1 - t)) t++;
+  if (t == 0) return 0;
+  return t >= 33 ? 1 : (33 + t - 1) / t;
+}
+
+// ---------------------------------------------------------------------------
+// Reference model of the draw rules
+// ---------------------------------------------------------------------------
+
+struct Draw {
+  bool found = false;
+  Bn value;
+  size_t words = 0;
+};
+
+// count candidates of bits bits from the stream, accepted by the range rule
+// 1 <= c <= bound - 1, or by c != 0 when bound is null
+Draw model_draw(const std::deque<uint64_t> &stream, int bits, int count, const BIGNUM *bound) {
+  Draw d;
+  int words = (bits + 63) / 64;
+  for (int c = 0; c < count; c++) {
+    Bn cand;
+    for (int w = words - 1; w >= 0; w--) {
+      BN_lshift(cand.v, cand.v, 64);
+      BN_add_word(cand.v, 0);
+      Bn word;
+      uint64_t x = stream.at(d.words + w);
+      uint8_t buf[8];
+      for (int i = 0; i < 8; i++) buf[i] = x >> (8 * i);
+      BN_lebin2bn(buf, 8, word.v);
+      BN_add(cand.v, cand.v, word.v);
+    }
+    d.words += words;
+    BN_mask_bits(cand.v, bits);
+    bool ok = !BN_is_zero(cand.v) && (!bound || BN_cmp(cand.v, bound) < 0);
+    if (ok && !d.found) {
+      d.found = true;
+      d.value = cand;
+    }
+  }
+  if (!d.found) BN_zero(d.value.v);
+  return d;
+}
+
+struct Curve {
+  int field = kFieldPrime;
+  int m = 0;
+  Bn p;
+  Bn n;
+};
+
+struct Rsp {
+  bool error = true;
+  bool wen = false;
+  bool secret = false;
+  bool timeout = false;
+  Bn data;
+  bool scalar_seen = false;
+  int scalar_sel = 0;
+  Bn scalar;
+  int word_to_scalar = -1;
+};
+
+// ---------------------------------------------------------------------------
+// Driver
+// ---------------------------------------------------------------------------
+
+struct Bench {
+  Vrand_tb_top *dut;
+  std::mt19937_64 rng;
+  std::deque<uint64_t> stream;
+  size_t consumed = 0;
+  int valid_percent = 70;
+  uint64_t cycle = 0;
+  uint64_t last_word_cycle = 0;
+  int errors = 0;
+
+  Bench(Vrand_tb_top *d, uint64_t seed) : dut(d), rng(seed) {}
+
+  void fail(const char *what) {
+    if (errors < 20) std::printf("  cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  void reset() {
+    dut->ent_valid_i = 0;
+    dut->req_valid_i = 0;
+    dut->rsp_ready_i = 0;
+    dut->timeout_i = 1000;
+    dut->clk_i = 0;
+    dut->rst_ni = 1;
+    dut->eval();
+    dut->rst_ni = 0;
+    dut->eval();
+    if (dut->ent_ready_o) fail("entropy port ready in reset");
+    dut->clk_i = 1;
+    dut->eval();
+    dut->clk_i = 0;
+    dut->rst_ni = 1;
+    dut->eval();
+  }
+
+  // the entropy source holds a word once offered, until it is taken
+  void tick() {
+    if (!dut->ent_valid_i && !stream.empty() && int(rng() % 100) < valid_percent) {
+      dut->ent_valid_i = 1;
+      dut->ent_data_i = stream.front();
+    }
+    dut->eval();
+    bool taken = dut->ent_valid_i && dut->ent_ready_o;
+    dut->clk_i = 1;
+    dut->eval();
+    dut->clk_i = 0;
+    dut->eval();
+    cycle++;
+    if (taken) {
+      stream.pop_front();
+      consumed++;
+      last_word_cycle = cycle;
+      dut->ent_valid_i = 0;
+    }
+  }
+
+  void set_curve(const Curve &c) {
+    dut->cv_field_i = c.field;
+    dut->cv_m_i = c.m;
+    dut->cv_p_bits_i = c.field == kFieldBinary ? c.m : BN_num_bits(c.p.v);
+    dut->cv_n_bits_i = BN_num_bits(c.n.v);
+    dut->cv_candidates_i = candidates(c.n.v);
+    dut->cv_field_candidates_i = c.field == kFieldBinary ? 1 : candidates(c.p.v);
+  }
+
+  Rsp request(int op, const BIGNUM *a, const BIGNUM *b = nullptr, int csel = 0) {
+    Bn zero;
+    dut->req_valid_i = 1;
+    dut->req_op_i = op;
+    dut->req_dst_i = 21;
+    dut->req_csel_i = csel;
+    put(dut->req_a_i, a ? a : zero.v, kOperandBytes);
+    put(dut->req_b_i, b ? b : zero.v, kOperandBytes);
+    for (int n = 0;; n++) {
+      dut->eval();
+      bool fire = dut->req_ready_o;
+      tick();
+      if (fire) break;
+      if (n > 100) {
+        fail("request never accepted");
+        break;
+      }
+    }
+    dut->req_valid_i = 0;
+    Rsp r;
+    for (int n = 0; n < 200000; n++) {
+      dut->eval();
+      if (dut->scalar_valid_o) {
+        if (r.scalar_seen) fail("second scalar_valid pulse");
+        r.scalar_seen = true;
+        r.scalar_sel = dut->scalar_sel_o;
+        r.scalar = get(dut->scalar_value_o, kScalarBytes);
+        r.word_to_scalar = int(cycle - last_word_cycle) + 1;
+      }
+      if (dut->rsp_valid_o) {
+        r.error = (dut->rsp_flags_o >> kFlagError) & 1;
+        r.wen = dut->rsp_wen_o;
+        r.secret = dut->rsp_secret_o;
+        r.timeout = dut->timeout_o;
+        r.data = get(dut->rsp_data_o, kOperandBytes);
+        if (dut->rsp_dst_o != 21) fail("rsp dst does not echo req dst");
+        dut->rsp_ready_i = rng() & 1;
+        while (!dut->rsp_ready_i) {
+          tick();
+          dut->rsp_ready_i = rng() & 1;
+        }
+        tick();
+        dut->rsp_ready_i = 0;
+        return r;
+      }
+      tick();
+    }
+    fail("no response");
+    return r;
+  }
+
+  // takes the words left over by RN_WORD requests, so the stream is empty
+  // and no word is on offer
+  void drain() {
+    while (!stream.empty()) request(kOpWord, nullptr);
+  }
+
+  void push_random(int n) {
+    for (int i = 0; i < n; i++) stream.push_back(rng());
+  }
+};
+
+Curve named_curve(int nid, BN_CTX *ctx) {
+  Curve c;
+  EC_GROUP *g = EC_GROUP_new_by_curve_name(nid);
+  Bn a, b;
+  EC_GROUP_get_curve(g, c.p.v, a.v, b.v, ctx);
+  EC_GROUP_get_order(g, c.n.v, ctx);
+  EC_GROUP_free(g);
+  return c;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::fatalOnError(false);
+  auto *dut = new Vrand_tb_top;
+  Bench b(dut, 0x5eed0004);
+  BN_CTX *ctx = BN_CTX_new();
+  int passed = 0;
+  int failed = 0;
+
+  auto run = [&](const char *name, const std::function<bool()> &body) {
+    int before = b.errors;
+    bool ok = body() && b.errors == before;
+    std::printf("%-52s %s\n", name, ok ? "pass" : "FAIL");
+    (ok ? passed : failed)++;
+  };
+
+  b.reset();
+
+  std::vector<Curve> curves = {
+    named_curve(NID_X9_62_prime256v1, ctx), named_curve(NID_secp384r1, ctx),
+    named_curve(NID_secp521r1, ctx),        named_curve(NID_secp256k1, ctx),
+    named_curve(NID_secp128r2, ctx),        named_curve(NID_sect163k1, ctx),
+    named_curve(NID_sect283k1, ctx),        named_curve(NID_sect571k1, ctx),
+  };
+  curves[5].field = kFieldBinary;
+  curves[5].m = 163;
+  curves[6].field = kFieldBinary;
+  curves[6].m = 283;
+  curves[7].field = kFieldBinary;
+  curves[7].m = 571;
+
+  // ===========================================================================
+  // Draw order against the model
+  // ===========================================================================
+
+  auto check_draw = [&](int op, const Curve &c, const char *tag) {
+    b.set_curve(c);
+    bool binary_field = op == kOpField && c.field == kFieldBinary;
+    const BIGNUM *bound = op == kOpDraw ? c.n.v : (binary_field ? nullptr : c.p.v);
+    int bits = op == kOpDraw ? BN_num_bits(c.n.v) : (binary_field ? c.m : BN_num_bits(c.p.v));
+    int count = binary_field ? 1 : candidates(bound);
+    Draw d = model_draw(b.stream, bits, count, bound);
+    size_t before = b.consumed;
+    Rsp r = b.request(op, bound ? bound : c.n.v);
+    bool ok = r.error == !d.found && BN_cmp(r.data.v, d.value.v) == 0 &&
+              b.consumed - before == d.words && r.wen && r.secret == (op == kOpDraw);
+    if (!ok)
+      std::printf("  %s: error %d/%d words %zu/%zu bits %d count %d\n", tag, r.error, !d.found,
+                  b.consumed - before, d.words, bits, count);
+    return ok;
+  };
+
+  run("RN_DRAW order on named curves", [&] {
+    bool ok = true;
+    for (int i = 0; i < 5; i++) {
+      for (auto &c : curves) {
+        b.push_random(400);
+        ok &= check_draw(kOpDraw, c, "draw");
+        b.drain();
+      }
+    }
+    return ok;
+  });
+
+  run("RN_FIELD order on prime and binary curves", [&] {
+    bool ok = true;
+    for (int i = 0; i < 5; i++) {
+      for (auto &c : curves) {
+        b.push_random(400);
+        ok &= check_draw(kOpField, c, "field");
+        b.drain();
+      }
+    }
+    return ok;
+  });
+
+  run("every candidate drawn after an early accept", [&] {
+    // P-256 n has 32 leading ones, so two candidates of four words
+    Curve &c = curves[0];
+    b.set_curve(c);
+    for (int i = 0; i < 8; i++) b.stream.push_back(1);
+    size_t before = b.consumed;
+    Rsp r = b.request(kOpDraw, c.n.v);
+    Bn expect;
+    BN_set_word(expect.v, 1);
+    BN_lshift(expect.v, expect.v, 64);
+    BN_add_word(expect.v, 1);
+    Bn t = expect;
+    BN_lshift(expect.v, t.v, 128);
+    BN_add(expect.v, expect.v, t.v);
+    return !r.error && b.consumed - before == 8 && BN_cmp(r.data.v, expect.v) == 0;
+  });
+
+  // ===========================================================================
+  // Acceptance edges
+  // ===========================================================================
+
+  auto push_value = [&](const BIGNUM *v, int words) {
+    std::vector<uint8_t> buf(8 * words);
+    BN_bn2lebinpad(v, buf.data(), 8 * words);
+    for (int w = 0; w < words; w++) {
+      uint64_t x = 0;
+      for (int i = 7; i >= 0; i--) x = (x << 8) | buf[8 * w + i];
+      b.stream.push_back(x);
+    }
+  };
+
+  run("candidates 0, n and n-1 on P-256", [&] {
+    // 32 leading ones in n, so two candidates
+    Curve &c = curves[0];
+    b.drain();
+    b.set_curve(c);
+    int k = candidates(c.n.v);
+    Bn n1;
+    BN_sub(n1.v, c.n.v, BN_value_one());
+    Bn zero;
+    bool ok = k == 2;
+    push_value(zero.v, 4);
+    push_value(n1.v, 4);
+    Rsp r = b.request(kOpDraw, c.n.v);
+    ok &= !r.error && BN_cmp(r.data.v, n1.v) == 0;
+    push_value(c.n.v, 4);
+    push_value(BN_value_one(), 4);
+    r = b.request(kOpDraw, c.n.v);
+    ok &= !r.error && BN_is_one(r.data.v);
+    push_value(n1.v, 4);
+    push_value(BN_value_one(), 4);
+    r = b.request(kOpDraw, c.n.v);
+    ok &= !r.error && BN_cmp(r.data.v, n1.v) == 0;
+    return ok && b.stream.empty();
+  });
+
+  run("all candidates rejected gives an error and zero", [&] {
+    b.drain();
+    Curve &c = curves[0];
+    b.set_curve(c);
+    int k = candidates(c.n.v);
+    Bn zero;
+    for (int i = 0; i < k; i++) push_value(i & 1 ? zero.v : c.n.v, 4);
+    Rsp r = b.request(kOpDraw, c.n.v);
+    return r.error && BN_is_zero(r.data.v) && b.stream.empty();
+  });
+
+  run("masking to bits(n) before the range check", [&] {
+    b.drain();
+    // every bit above bits(n) set in the top word, value below n after masking
+    Curve &c = curves[2];
+    b.set_curve(c);
+    int k = candidates(c.n.v);
+    for (int i = 0; i < k; i++) {
+      for (int w = 0; w < 8; w++) b.stream.push_back(0);
+      b.stream.push_back(~uint64_t(0) << 9);
+    }
+    Rsp r = b.request(kOpDraw, c.n.v);
+    return r.error && b.stream.empty();
+  });
+
+  run("binary RN_FIELD rejects zero", [&] {
+    b.drain();
+    Curve &c = curves[5];
+    b.set_curve(c);
+    for (int w = 0; w < 3; w++) b.stream.push_back(w == 2 ? ~uint64_t(0) << 35 : 0);
+    Rsp r = b.request(kOpField, c.n.v);
+    return r.error && b.stream.empty();
+  });
+
+  // ===========================================================================
+  // Blinding and raw words
+  // ===========================================================================
+
+  run("RN_BLIND against BN arithmetic", [&] {
+    b.drain();
+    bool ok = true;
+    int latency = -1;
+    for (int i = 0; i < 30; i++) {
+      Curve &c = curves[i % curves.size()];
+      Bn k, hn, expect, r_bn;
+      BN_rand_range(k.v, c.n.v);
+      BN_copy(hn.v, c.n.v);
+      if (i % 3 == 1) BN_mul_word(hn.v, 4);
+      if (i == 5) BN_set_bit(k.v, 0);
+      uint64_t r = i == 0 ? ~uint64_t(0) : (i == 1 ? 0 : b.rng());
+      b.stream.push_back(r);
+      BN_set_word(r_bn.v, r);
+      BN_mul(expect.v, r_bn.v, hn.v, ctx);
+      BN_add(expect.v, expect.v, k.v);
+      Rsp rsp = b.request(kOpBlind, k.v, hn.v, i & 1);
+      bool this_ok = rsp.scalar_seen && !rsp.error && !rsp.wen && rsp.scalar_sel == (i & 1) &&
+                     BN_cmp(rsp.scalar.v, expect.v) == 0;
+      if (latency < 0) latency = rsp.word_to_scalar;
+      this_ok &= rsp.word_to_scalar == latency;
+      if (!this_ok) std::printf("  blind %d differs\n", i);
+      ok &= this_ok;
+    }
+    std::printf("  word accept cycle to scalar_valid: %d cycles\n", latency);
+    return ok && latency == 75;
+  });
+
+  run("RN_BLIND at the 640-bit limit", [&] {
+    b.drain();
+    Bn k, hn, expect, r_bn;
+    BN_set_bit(hn.v, 576);
+    BN_sub_word(hn.v, 1);
+    BN_sub(k.v, hn.v, BN_value_one());
+    b.stream.push_back(~uint64_t(0));
+    BN_set_word(r_bn.v, ~uint64_t(0));
+    BN_mul(expect.v, r_bn.v, hn.v, ctx);
+    BN_add(expect.v, expect.v, k.v);
+    Rsp rsp = b.request(kOpBlind, k.v, hn.v, 0);
+    return rsp.scalar_seen && BN_cmp(rsp.scalar.v, expect.v) == 0 && BN_num_bits(expect.v) == 640;
+  });
+
+  run("RN_WORD returns one raw word", [&] {
+    b.drain();
+    bool ok = true;
+    for (int i = 0; i < 20; i++) {
+      uint64_t w = b.rng();
+      b.stream.push_back(w);
+      Rsp r = b.request(kOpWord, nullptr);
+      Bn expect;
+      BN_set_word(expect.v, w);
+      ok &= !r.error && r.wen && !r.secret && BN_cmp(r.data.v, expect.v) == 0;
+    }
+    return ok && b.stream.empty();
+  });
+
+  // ===========================================================================
+  // Timeout
+  // ===========================================================================
+
+  run("timeout after exactly timeout_i idle cycles", [&] {
+    b.set_curve(curves[0]);
+    dut->timeout_i = 20;
+    b.drain();
+    uint64_t start = b.cycle;
+    b.dut->req_valid_i = 1;
+    b.dut->req_op_i = kOpDraw;
+    put(b.dut->req_a_i, curves[0].n.v, kOperandBytes);
+    b.tick();
+    b.dut->req_valid_i = 0;
+    int high_at = -1;
+    for (int i = 0; i < 40 && high_at < 0; i++) {
+      dut->eval();
+      if (dut->timeout_o) high_at = int(b.cycle - start);
+      else b.tick();
+    }
+    dut->eval();
+    bool rsp_error = dut->rsp_valid_o && ((dut->rsp_flags_o >> kFlagError) & 1);
+    dut->rsp_ready_i = 1;
+    b.tick();
+    dut->rsp_ready_i = 0;
+    b.tick();
+    b.tick();
+    dut->eval();
+    bool stays = dut->timeout_o;
+    // the next request clears it
+    b.stream.push_back(5);
+    Rsp r = b.request(kOpWord, nullptr);
+    std::printf("  timeout_o high %d cycles after the accept edge\n", high_at);
+    dut->timeout_i = 1000;
+    return high_at == 21 && rsp_error && stays && !r.error && !r.timeout && !dut->timeout_o;
+  });
+
+  run("slow source below the timeout does not time out", [&] {
+    b.drain();
+    b.set_curve(curves[2]);
+    dut->timeout_i = 40;
+    b.valid_percent = 30;
+    bool ok = true;
+    for (int i = 0; i < 3; i++) {
+      b.push_random(40);
+      Draw d = model_draw(b.stream, BN_num_bits(curves[2].n.v), candidates(curves[2].n.v),
+                          curves[2].n.v);
+      Rsp r = b.request(kOpDraw, curves[2].n.v);
+      ok &= !r.timeout && r.error == !d.found && BN_cmp(r.data.v, d.value.v) == 0;
+      b.drain();
+    }
+    b.valid_percent = 70;
+    dut->timeout_i = 1000;
+    return ok;
+  });
+
+  run("no assertion failed", [&] { return !Verilated::gotError(); });
+
+  dut->final();
+  delete dut;
+  BN_CTX_free(ctx);
+  std::printf("rand: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
