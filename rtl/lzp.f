@@ -1,15 +1,35 @@
 rtl/lzp_pkg.sv
+rtl/lzp_seq_pkg.sv
+rtl/lzp_dma_pkg.sv
 rtl/lzp_ram_1r1w.sv
 rtl/lzp_ram_1rw.sv
 rtl/lzp_rf.sv
+rtl/lzp_gf2mul_leaf.sv
+rtl/lzp_gf2mul_kara192.sv
+rtl/lzp_gf2mul_fold.sv
 rtl/lzp_gf2mul.sv
+rtl/lzp_gfpmul_mul64.sv
+rtl/lzp_gfpmul_mullo.sv
+rtl/lzp_gfpmul_final.sv
 rtl/lzp_gfpmul.sv
+rtl/lzp_alu_blocksum.sv
+rtl/lzp_alu_blockcarry.sv
+rtl/lzp_alu_leadone.sv
 rtl/lzp_alu.sv
+rtl/lzp_inv_gf2step.sv
+rtl/lzp_inv_divstep.sv
 rtl/lzp_inv.sv
 rtl/lzp_rand.sv
 rtl/lzp_keystore.sv
 rtl/lzp_curvetab.sv
+rtl/lzp_seq_rom.sv
+rtl/lzp_seq_scalar.sv
+rtl/lzp_seq_issue.sv
+rtl/lzp_seq_ctrl.sv
 rtl/lzp_seq.sv
+rtl/lzp_dma_read.sv
+rtl/lzp_dma_write.sv
 rtl/lzp_dma.sv
+rtl/lzp_host_ring.sv
 rtl/lzp_host.sv
 rtl/lzp_top.sv
