@@ -1,0 +1,1563 @@
+=====================================
+Lanzhou-PKA Interface Specification
+=====================================
+
+.. sectnum::
+   :depth: 2
+
+Overview
+========
+
+Lanzhou-PKA is an elliptic-curve public-key engine for binary fields GF(2^m)
+with m from 113 to 571, prime fields up to 576 bits and the Montgomery curve
+of X25519. It runs ECDH, ECDSA key generation, signing and verification,
+public-key validation, a plain point multiplication and X25519. Curves are
+data held in a 16-entry curve table and loaded by a job. Private keys live in
+64 write-only key slots, each owned by one of 16 job rings.
+
+Host software places 64-byte descriptors in up to 16 rings in host memory and
+writes the new producer index to the ring's doorbell register. The engine
+selects a ring by weighted round-robin, fetches the descriptor over its AXI4
+manager port, runs one microcode program for it, stores the results and
+writes a 16-byte completion record into the ring's completion ring. One job
+executes at a time, and the descriptor of the next job can be fetched while
+the current one runs.
+
+The block diagram below shows the units and the paths that reach the ports.
+
+.. code-block:: text
+
+     AXI4-Lite sub          AXI4 manager (128-bit)                 irq_o
+          |                        |                                 ^
+   +------v-------+   fetch, cpl   +---------+                       |
+   |   lzp_host   |<-------------->| lzp_dma |<----------+     (lzp_host)
+   | registers,   |                +---------+  load,    |
+   | 16 rings,    |                             store    |
+   | WRR, irq     |                                      |
+   +--------------+      job, done    +-------------+    |   +-----------+
+      | key window  +---------------->|   lzp_seq   |----+-->|  lzp_rf   |
+      v             |                 |  microcode  |        | 32 x 576  |
+   +--------------+ |                 +-------------+        +-----------+
+   | lzp_keystore |-+ key reads             | dispatch
+   |  64 x 576    |        +----------+-----------+---------+---------+------------+
+   +--------------+        | gf2mul   | gfpmul    | alu     | inv     | curvetab   |
+      ^ secure key port    +----------+-----------+---------+---------+------------+
+                                             lzp_rand <--- entropy port
+
+Top-Level Ports
+===============
+
+Signals
+-------
+
+The ports of ``lzp_top`` are listed in the table below. Struct ports are
+defined in ``lzp_pkg`` and their bit layouts are given in section 2.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock, 384 MHz in the reference flow.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Reset, active low, asserted asynchronously and released
+       synchronously to ``clk_i``.
+   * - ``axil_req_i``
+     - in
+     - ``lzp_axil_req_t`` (71)
+     - AXI4-Lite subordinate request channels (AW, W, B ready, AR, R ready),
+       12-bit address, 32-bit data.
+   * - ``axil_rsp_o``
+     - out
+     - ``lzp_axil_rsp_t`` (41)
+     - AXI4-Lite subordinate response channels.
+   * - ``axi_req_o``
+     - out
+     - ``lzp_axi_req_t`` (326)
+     - AXI4 manager request channels (AW, W, B ready, AR, R ready), 64-bit
+       address, 128-bit data, 4-bit ID.
+   * - ``axi_rsp_i``
+     - in
+     - ``lzp_axi_rsp_t`` (146)
+     - AXI4 manager response channels.
+   * - ``ent_valid_i``
+     - in
+     - logic
+     - Entropy word valid.
+   * - ``ent_data_i``
+     - in
+     - logic [63:0]
+     - Entropy word.
+   * - ``ent_ready_o``
+     - out
+     - logic
+     - Entropy word taken when ``ent_valid_i`` and ``ent_ready_o`` are both
+       high at a rising edge.
+   * - ``skey_valid_i``
+     - in
+     - logic
+     - Secure key beat valid.
+   * - ``skey_i``
+     - in
+     - ``lzp_skey_req_t`` (75)
+     - Secure key beat with slot, owner ring, 64 data bits and last.
+   * - ``skey_ready_o``
+     - out
+     - logic
+     - Secure key beat taken when ``skey_valid_i`` and ``skey_ready_o`` are
+       both high at a rising edge.
+   * - ``skey_rsp_valid_o``
+     - out
+     - logic
+     - One-cycle pulse with the result of a secure key load.
+   * - ``skey_rsp_status_o``
+     - out
+     - ``lzp_skey_status_e`` (2)
+     - Result of the load, valid with ``skey_rsp_valid_o``: OK (0),
+       REFUSED (1) or ABORTED (2).
+   * - ``irq_o``
+     - out
+     - logic
+     - Interrupt, active high, level, driven from a register.
+
+Struct Layouts
+--------------
+
+Every struct is packed, with the first field listed in ``lzp_pkg`` at the
+most significant end. The AXI4 manager request and response carry the
+channel structs shown in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Struct and field
+     - Bits
+     - Meaning
+   * - ``lzp_axi_req_t.aw``
+     - [325:238]
+     - Write address, ``lzp_axi_ax_t``
+   * - ``lzp_axi_req_t.aw_valid``
+     - [237]
+     -
+   * - ``lzp_axi_req_t.w``
+     - [236:92]
+     - Write data, ``lzp_axi_w_t``
+   * - ``lzp_axi_req_t.w_valid``
+     - [91]
+     -
+   * - ``lzp_axi_req_t.b_ready``
+     - [90]
+     -
+   * - ``lzp_axi_req_t.ar``
+     - [89:2]
+     - Read address, ``lzp_axi_ax_t``
+   * - ``lzp_axi_req_t.ar_valid``
+     - [1]
+     -
+   * - ``lzp_axi_req_t.r_ready``
+     - [0]
+     -
+   * - ``lzp_axi_rsp_t.aw_ready``
+     - [145]
+     -
+   * - ``lzp_axi_rsp_t.w_ready``
+     - [144]
+     -
+   * - ``lzp_axi_rsp_t.b``
+     - [143:138]
+     - Write response, ``lzp_axi_b_t``
+   * - ``lzp_axi_rsp_t.b_valid``
+     - [137]
+     -
+   * - ``lzp_axi_rsp_t.ar_ready``
+     - [136]
+     -
+   * - ``lzp_axi_rsp_t.r``
+     - [135:1]
+     - Read data, ``lzp_axi_r_t``
+   * - ``lzp_axi_rsp_t.r_valid``
+     - [0]
+     -
+
+The channel payloads are laid out as the following table gives, with bit
+positions inside each struct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Struct and field
+     - Bits
+     - Meaning
+   * - ``lzp_axi_ax_t.id``
+     - [87:84]
+     - AxID, see section 2.4
+   * - ``lzp_axi_ax_t.addr``
+     - [83:20]
+     - AxADDR, byte address
+   * - ``lzp_axi_ax_t.len``
+     - [19:12]
+     - AxLEN, beats minus one
+   * - ``lzp_axi_ax_t.size``
+     - [11:9]
+     - AxSIZE, always 3'b100 (16 bytes)
+   * - ``lzp_axi_ax_t.burst``
+     - [8:7]
+     - AxBURST, always 2'b01 (INCR)
+   * - ``lzp_axi_ax_t.cache``
+     - [6:3]
+     - AxCACHE, always 4'b0010 (normal, non-cacheable, non-bufferable)
+   * - ``lzp_axi_ax_t.prot``
+     - [2:0]
+     - AxPROT, always 3'b000
+   * - ``lzp_axi_w_t.data``
+     - [144:17]
+     - WDATA
+   * - ``lzp_axi_w_t.strb``
+     - [16:1]
+     - WSTRB
+   * - ``lzp_axi_w_t.last``
+     - [0]
+     - WLAST
+   * - ``lzp_axi_b_t.id``
+     - [5:2]
+     - BID
+   * - ``lzp_axi_b_t.resp``
+     - [1:0]
+     - BRESP
+   * - ``lzp_axi_r_t.id``
+     - [134:131]
+     - RID
+   * - ``lzp_axi_r_t.data``
+     - [130:3]
+     - RDATA
+   * - ``lzp_axi_r_t.resp``
+     - [2:1]
+     - RRESP
+   * - ``lzp_axi_r_t.last``
+     - [0]
+     - RLAST
+
+The AXI4-Lite and secure key structs are laid out as the next table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Struct and field
+     - Bits
+     - Meaning
+   * - ``lzp_axil_req_t.aw_addr``
+     - [70:59]
+     - AWADDR
+   * - ``lzp_axil_req_t.aw_prot``
+     - [58:56]
+     - AWPROT, ignored
+   * - ``lzp_axil_req_t.aw_valid``
+     - [55]
+     -
+   * - ``lzp_axil_req_t.w_data``
+     - [54:23]
+     - WDATA
+   * - ``lzp_axil_req_t.w_strb``
+     - [22:19]
+     - WSTRB, ignored
+   * - ``lzp_axil_req_t.w_valid``
+     - [18]
+     -
+   * - ``lzp_axil_req_t.b_ready``
+     - [17]
+     -
+   * - ``lzp_axil_req_t.ar_addr``
+     - [16:5]
+     - ARADDR
+   * - ``lzp_axil_req_t.ar_prot``
+     - [4:2]
+     - ARPROT, ignored
+   * - ``lzp_axil_req_t.ar_valid``
+     - [1]
+     -
+   * - ``lzp_axil_req_t.r_ready``
+     - [0]
+     -
+   * - ``lzp_axil_rsp_t.aw_ready``
+     - [40]
+     -
+   * - ``lzp_axil_rsp_t.w_ready``
+     - [39]
+     -
+   * - ``lzp_axil_rsp_t.b_resp``
+     - [38:37]
+     - BRESP, OKAY or SLVERR
+   * - ``lzp_axil_rsp_t.b_valid``
+     - [36]
+     -
+   * - ``lzp_axil_rsp_t.ar_ready``
+     - [35]
+     -
+   * - ``lzp_axil_rsp_t.r_data``
+     - [34:3]
+     - RDATA
+   * - ``lzp_axil_rsp_t.r_resp``
+     - [2:1]
+     - RRESP, always OKAY
+   * - ``lzp_axil_rsp_t.r_valid``
+     - [0]
+     -
+   * - ``lzp_skey_req_t.slot``
+     - [74:69]
+     - Key slot, 0 to 63
+   * - ``lzp_skey_req_t.ring``
+     - [68:65]
+     - Owner ring, 0 to 15
+   * - ``lzp_skey_req_t.data``
+     - [64:1]
+     - Key bits [64j+63:64j] in beat j
+   * - ``lzp_skey_req_t.last``
+     - [0]
+     - Set on the ninth beat only
+
+Register Port
+-------------
+
+The AXI4-Lite port takes one write and one read at a time. AWREADY and
+WREADY are high while the block is out of reset and no write is in progress.
+A write takes effect at the edge at which the later of AW and W is taken,
+and BVALID rises one cycle later. A KEY_CMD write is the exception, because
+its response waits until the commit has been done or refused, and a commit
+waits for the key reads of a running job, which take priority. ARREADY is
+high while no read is in progress, and RVALID rises one cycle after the
+address is taken. A response is held until its ready is seen. Address bits
+[1:0] and the byte strobes are ignored, so every write writes the whole
+word. When a read and a write are taken at the same edge, the read returns
+the value from before the write. There is a single register port, so
+register writes act in the order in which the port takes them, and no two
+writes can reach one register in the same cycle.
+
+Memory Port
+-----------
+
+The AXI4 manager issues INCR bursts of 16-byte beats only, never crossing a
+4 KiB boundary. The AxID value names the traffic class, as the table below
+gives. Responses with one ID return in issue order, as AXI requires, and the
+engine relies on it. Responses with different IDs can return in any order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - ID
+     - Traffic
+     - Transfers
+   * - 0
+     - Descriptor fetch
+     - One read of 4 beats (64 bytes), address 64-byte aligned. At most one
+       outstanding.
+   * - 1
+     - Operand load
+     - Reads of 1 to 6 beats covering the operand bytes from the 16-byte
+       aligned address below them. Bytes outside the operand are discarded.
+   * - 2
+     - Result store
+     - Writes of 1 to 6 beats, with WSTRB set for the result bytes only.
+   * - 3
+     - Completion record
+     - One write of one beat (16 bytes, WSTRB all ones). At most one
+       outstanding.
+   * - 4 to 15
+     - Not used
+     -
+
+At most 8 reads (IDs 0 and 1 together) and at most 8 writes (IDs 2 and 3
+together) are outstanding. A descriptor prefetch is issued only while the
+engine is idle or while the running job is in the quiet part of its program,
+which runs from the start of its main loop to its first result store, and job
+reads and writes take priority over it. A job reads and writes only the
+operand addresses of its descriptor, and no key-slot data ever appears on the
+port.
+
+A response of SLVERR or DECERR never hangs the engine. On a descriptor fetch
+it gives a DESC_ERROR completion. On an operand load or result store it stops
+the job at the next instruction boundary, lets every outstanding transaction
+of the job respond and gives a BUS_ERROR completion. On a completion record it
+halts the ring (section 8.10). EXOKAY is taken as OKAY.
+
+Entropy Port
+------------
+
+The entropy port is a valid/ready stream of 64-bit words. The engine raises
+``ent_ready_o`` only while a draw of the running job waits for a word, and
+every word it takes is used by that draw. No word is taken ahead of a draw or
+discarded, except the words already taken by a draw that a stop of its job
+(abort, ring reset, zeroization, timeout) leaves unfinished. Section 7 gives
+the use of every word.
+
+Secure Key Port
+---------------
+
+The secure key port loads one 576-bit key into one slot in 9 beats of 64
+bits. Beat j carries key bits [64j+63:64j], and the beat with ``last`` set
+ends the load. The slot and ring of the first beat apply to the whole load,
+and those fields are ignored in the later beats. After the ninth beat, or an
+earlier beat with ``last`` set, ``skey_ready_o`` stays low until the engine
+has pulsed ``skey_rsp_valid_o`` for one cycle with the status. The next load
+can start in the cycle after the pulse. The status values are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Status
+     - Meaning
+   * - OK (0)
+     - Nine beats were taken, the ninth with ``last``. The slot is valid and
+       owned by the load's ring.
+   * - REFUSED (1)
+     - The slot was loading or owned by another ring at the first beat. Every
+       beat was taken and dropped, and the slot is unchanged.
+   * - ABORTED (2)
+     - An accepted load did not complete. ``last`` came before the ninth
+       beat, the ninth beat came without ``last``, or a zeroize command or a
+       reset of the load's ring reached the slot during the load. The slot is
+       zeroized. When the ninth beat comes without ``last``, the beats that
+       follow are taken and dropped up to the one with ``last``, and the
+       response is given after that beat.
+
+A load that finds its slot scrubbing at the first beat waits with
+``skey_ready_o`` low until the scrub ends, and is then judged as above. After
+an ABORTED response the next beat starts a new load.
+
+Interrupt
+---------
+
+``irq_o`` is a register driven from the interrupt registers:
+``irq_o = |(IRQ_CAUSE & IRQ_ENABLE) | |(IRQ_ERR & IRQ_ERR_EN)``, taken one
+cycle after any of them changes.
+
+Clock and Reset
+===============
+
+The block has one clock, ``clk_i``, and one reset, ``rst_ni``. There is a
+single clock domain, so a reset of the domain resets the whole block.
+``rst_ni`` is asserted asynchronously and must be released synchronously to
+``clk_i``. The fabric on both AXI ports must be reset with the block, because
+transactions outstanding at reset are abandoned.
+
+While ``rst_ni`` is low, no port accepts a transfer: AWREADY, WREADY, ARREADY,
+``skey_ready_o`` and ``ent_ready_o`` are low, BVALID and RVALID on the
+register port are low, every valid and ready driven on the AXI4 manager
+port is low, and ``irq_o`` is low.
+
+After reset, every register holds its reset value, every ring is disabled
+with its indices at zero, every curve entry is invalid and every key slot is
+invalid. The key store and the register file are then scrubbed to zero, and
+``STATUS.SCRUB_DONE`` rises within 256 cycles of the release of ``rst_ni``.
+Until then every slot reads as scrubbing in ``SLOT_SCRUB``, the secure key
+port is not ready, no descriptor is fetched and a ``KEY_CMD`` write is refused
+with SLVERR. Every other register access works normally from the first rising
+edge at which ``rst_ni`` is high, so an access presented in the first cycle
+after reset is taken in that cycle.
+
+A ring reset (section 8.9) is the only soft reset. ``CTRL.QUIESCE`` brings the
+block to rest before an ``rst_ni`` reset (section 8.11).
+
+Register Map
+============
+
+Access Rules
+------------
+
+Registers are 32 bits wide at byte offsets on the AXI4-Lite port. An offset
+that names no register reads as zero, and a write to it is ignored. Writes to
+read-only registers and reads of write-only registers behave the same way.
+Every access gets OKAY, except a refused ``KEY_CMD`` write, which gets
+SLVERR. Bits not named in a register read as zero and ignore writes. Access
+types are RO (read only), RW (read and write), WO (write only, reads zero) and
+W1C (write one to clear).
+
+Global Registers
+----------------
+
+The global registers are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 16 7 13 53
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C5A504B
+     - Block identifier.
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Interface version.
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x00000000
+     - [0] QUIESCE, stops descriptor fetches and flush records.
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x00000001
+     - [0] IDLE, [1] SCRUB_DONE, [2] QUIESCED.
+   * - 0x010
+     - IRQ_CAUSE
+     - W1C
+     - 0x00000000
+     - [15:0] completion interrupt cause of ring r in bit r.
+   * - 0x014
+     - IRQ_ERR
+     - W1C
+     - 0x00000000
+     - [15:0] ring r halted, in bit r.
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [15:0] enable of IRQ_CAUSE bit r.
+   * - 0x01C
+     - IRQ_ERR_EN
+     - RW
+     - 0x00000000
+     - [15:0] enable of IRQ_ERR bit r.
+   * - 0x020
+     - CURVE_PERM
+     - RW
+     - 0x00000001
+     - [15:0] ring r may run CURVE_LOAD when bit r is set.
+   * - 0x024
+     - ENT_TIMEOUT
+     - RW
+     - 0x00100000
+     - [31:0] cycles a draw may wait for one entropy word, 0 for no limit.
+   * - 0x028
+     - ZEROIZE
+     - WO
+     - 0x00000000
+     - [5:0] slot to zeroize.
+   * - 0x02C
+     - CURVE_VALID
+     - RO
+     - 0x00000000
+     - [15:0] curve entry e valid, in bit e.
+   * - 0x030
+     - SLOT_VALID_LO
+     - RO
+     - 0x00000000
+     - [31:0] slots 0 to 31 valid.
+   * - 0x034
+     - SLOT_VALID_HI
+     - RO
+     - 0x00000000
+     - [31:0] slots 32 to 63 valid.
+   * - 0x038
+     - SLOT_SCRUB_LO
+     - RO
+     - 0xFFFFFFFF
+     - [31:0] slots 0 to 31 scrubbing.
+   * - 0x03C
+     - SLOT_SCRUB_HI
+     - RO
+     - 0xFFFFFFFF
+     - [31:0] slots 32 to 63 scrubbing.
+   * - 0x040 to 0x05C
+     - SLOT_OWNER0 to SLOT_OWNER7
+     - RO
+     - 0x00000000
+     - Word i holds the owner ring of slot 8i+j in bits [4j+3:4j]. The field
+       shows the owner of a valid or loading slot and reads 0 otherwise.
+   * - 0x060
+     - KEY_CMD
+     - WO
+     - 0x00000000
+     - [5:0] slot, [11:8] owner ring. Commits the key window to the slot.
+       BRESP OKAY if accepted, SLVERR if refused.
+   * - 0x100 to 0x144
+     - KEY_DATA0 to KEY_DATA17
+     - WO
+     - 0x00000000
+     - Key window. Word i holds key bits [32i+31:32i].
+
+The STATUS bits are defined as follows. IDLE is set when no job is running or
+held, no descriptor fetch is outstanding and no AXI transaction is
+outstanding. SCRUB_DONE is set once the post-reset scrub has finished and
+stays set until the next ``rst_ni``. QUIESCED is set when QUIESCE is set and
+IDLE is set.
+
+Per-Ring Registers
+------------------
+
+The registers of ring r (0 to 15) are placed at ``0x400 + 0x40 * r`` plus the
+offset in the table below, so ring 15 ends at 0x7FC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 12 8 12 59
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - DESC_LO
+     - RW
+     - 0x00000000
+     - [31:6] descriptor ring base bits [31:6]. Bits [5:0] read zero.
+   * - 0x04
+     - DESC_HI
+     - RW
+     - 0x00000000
+     - [31:0] descriptor ring base bits [63:32].
+   * - 0x08
+     - CPL_LO
+     - RW
+     - 0x00000000
+     - [31:4] completion ring base bits [31:4]. Bits [3:0] read zero.
+   * - 0x0C
+     - CPL_HI
+     - RW
+     - 0x00000000
+     - [31:0] completion ring base bits [63:32].
+   * - 0x10
+     - SIZE
+     - RW
+     - 0x00000001
+     - [3:0] log2 of the entries of both rings, 1 to 12. Other values are
+       ignored.
+   * - 0x14
+     - PROD
+     - RW
+     - 0x00000000
+     - [15:0] producer index, the doorbell.
+   * - 0x18
+     - CONS
+     - RO
+     - 0x00000000
+     - [15:0] consumer index, counting descriptors fetched or reserved by
+       an abort flush.
+   * - 0x1C
+     - CPL_PROD
+     - RO
+     - 0x00000000
+     - [15:0] completion producer index.
+   * - 0x20
+     - CPL_CONS
+     - RW
+     - 0x00000000
+     - [15:0] completion consumer index.
+   * - 0x24
+     - CTRL
+     - RW
+     - 0x00000000
+     - [0] ENABLE, [1] ABORT, [2] RESET, [7:4] WEIGHT.
+   * - 0x28
+     - COAL_CNT
+     - RW
+     - 0x00000000
+     - [7:0] completions per interrupt, 0 taken as 1.
+   * - 0x2C
+     - COAL_TMO
+     - RW
+     - 0x00000000
+     - [31:0] coalescing timeout in cycles, 0 for none.
+   * - 0x30
+     - STATUS
+     - RO
+     - 0x00000000
+     - [0] ENABLED, [1] ABORTING, [2] RESETTING, [3] HALTED, [15:8] halt
+       cause, [31:16] unsignalled completions.
+
+The per-ring registers follow these rules:
+
+* All four indices are 16-bit free-running counters. Entry i of a ring is at
+  ``base + 64 * (i mod 2^SIZE)`` for descriptors and at
+  ``base + 16 * (i mod 2^SIZE)`` for completions.
+* Writes to DESC_LO, DESC_HI, CPL_LO, CPL_HI and SIZE are ignored while
+  ENABLE, ABORTING or RESETTING is set.
+* Writes to PROD and CPL_CONS are ignored while RESETTING is set.
+* In CTRL, writing ABORT = 1 starts an abort and writing RESET = 1 starts a
+  ring reset. Writing 0 to either has no effect. ABORT reads 1 while the abort
+  runs and RESET reads 1 while the reset runs. ENABLE is written as given,
+  except that the ENABLE bit of a write is ignored while ABORTING or
+  RESETTING is set, in a write that sets ABORT or RESET, and, for a write of
+  1, while HALTED is set. WEIGHT is always written.
+* A CTRL write with both ABORT and RESET set starts the reset only.
+* STATUS.ENABLED mirrors CTRL.ENABLE. The halt cause holds the BRESP value
+  (2 or 3) of the completion write that halted the ring.
+
+Jobs
+====
+
+Descriptor
+----------
+
+A descriptor is 64 bytes in little-endian byte order, as the table below
+gives. Descriptor i of a ring is read from ``DESC base + 64 * (i mod 2^SIZE)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0
+     - opcode
+     - Program, see section 5.3.
+   * - 1
+     - curve
+     - Curve entry, 0 to 15.
+   * - 2
+     - flags
+     - [0] COFACTOR, [1] IN_BIG, [2] OUT_BIG, [3] KEY_IN_SLOT, [7:4] ignored.
+   * - 3
+     - key_slot
+     - Key slot, 0 to 63.
+   * - 4 to 7
+     - reserved
+     - Ignored.
+   * - 8 to 15
+     - in0
+     - Input address 0.
+   * - 16 to 23
+     - in1
+     - Input address 1.
+   * - 24 to 31
+     - in2
+     - Input address 2.
+   * - 32 to 39
+     - in3
+     - Input address 3, not used by any program in this version.
+   * - 40 to 47
+     - out0
+     - Output address 0.
+   * - 48 to 55
+     - out1
+     - Output address 1, not used by any program in this version.
+   * - 56 to 63
+     - tag
+     - Ignored, free for software.
+
+The flags act as follows. COFACTOR selects cofactor ECDH and is ignored by
+every other opcode. IN_BIG reads field elements and scalars in memory as
+big-endian, and OUT_BIG writes them big-endian. Otherwise they are
+little-endian. KEY_IN_SLOT takes the scalar of POINT_MUL and X25519 from the
+key slot instead of from in1, and is ignored by every other opcode.
+
+Completion Record
+-----------------
+
+The completion record of descriptor i is 16 bytes written to
+``CPL base + 16 * (i mod 2^SIZE)``, as the table below gives. The record of a
+descriptor always has the descriptor's own index, because every descriptor
+completes exactly once and in ring order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0 to 1
+     - index
+     - Descriptor index i, 16 bits, little-endian.
+   * - 2
+     - status
+     - Status code, see section 5.4.
+   * - 3
+     - phase
+     - Bit 7 is the phase. Bits [6:0] are zero.
+   * - 4 to 7
+     - cycles
+     - Job cycle count, 32 bits, little-endian (section 11).
+   * - 8 to 15
+     - zero
+     - Zero.
+
+The phase is the inverse of bit SIZE of the index, so the first pass around
+the ring after a ring reset writes phase 1, the second pass phase 0, and so
+on. Software can therefore tell a new record by its phase without reading
+CPL_PROD. The cycle count is zero in a record for a descriptor that never
+started (DESC_ERROR, and ABORTED from the flush).
+
+Opcodes and Operands
+--------------------
+
+Operands are placed in memory at any byte alignment. A field element takes
+F bytes and a scalar S bytes, where F = ceil(bits / 8) with bits = m for a
+binary curve and the bit length of p otherwise, and S = ceil(bits(n) / 8). A
+point at address A has x at A and y at A + F. The operands of each opcode are
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 36 38
+
+   * - Opcode
+     - Code
+     - Inputs
+     - Outputs
+   * - CURVE_LOAD
+     - 0x01
+     - in0: parameter block (section 6.1)
+     - Entry ``curve`` of the curve table.
+   * - KEYGEN
+     - 0x02
+     - None
+     - d to slot ``key_slot``, Q = d*G at out0 (2F bytes).
+   * - VALIDATE
+     - 0x03
+     - in0: Q (2F bytes)
+     - None.
+   * - ECDH
+     - 0x04
+     - d from slot ``key_slot``, in0: peer point (2F bytes)
+     - x of the shared point at out0 (F bytes).
+   * - SIGN
+     - 0x05
+     - d from slot ``key_slot``, in0: e (S bytes)
+     - r at out0, s at out0 + S (S bytes each).
+   * - VERIFY
+     - 0x06
+     - in0: Q (2F bytes), in1: e (S bytes), in2: r, then s at in2 + S
+     - None. Status OK or VERIFY_FAIL.
+   * - POINT_MUL
+     - 0x07
+     - in0: P (2F bytes), k from slot ``key_slot`` when KEY_IN_SLOT, else
+       at in1 (S bytes)
+     - Q = k*P at out0 (2F bytes).
+   * - X25519
+     - 0x08
+     - in0: u (32 bytes), k from slot ``key_slot`` when KEY_IN_SLOT, else
+       at in1 (32 bytes)
+     - u of k*P at out0 (32 bytes).
+
+Byte order applies to each operand separately. Big-endian means the byte at
+the lowest address is the most significant. Inputs are zero-extended to 576
+bits. A key in a slot is an integer held as key bits [575:0] (section 9).
+
+The programs treat their inputs as follows.
+
+* ECDSA uses e as given, an S-byte integer that the host has already cut to
+  the leftmost bits(n) bits of the hash. The engine masks e to its low
+  bits(n) bits and subtracts n once if e >= n.
+* X25519 masks bit 255 of u and reduces u mod p, and clamps the scalar
+  (bits 0, 1, 2 and 255 cleared, bit 254 set), as RFC 7748 requires. A key
+  from a slot uses bits [255:0] of the slot. The flags IN_BIG and OUT_BIG
+  apply to X25519 operands as to any other, so RFC 7748 byte strings need
+  both clear.
+* ECDH in plain mode checks, when h > 1, that the peer point Q satisfies
+  n*Q = O, and then computes d*Q. In cofactor mode (COFACTOR set) it computes
+  (h*d)*Q. Both modes end with POINT_INFINITY when the product is the point
+  at infinity.
+* SIGN draws a fresh nonce and repeats when r = 0 or s = 0.
+* Results are written to memory only at the end of a program, after the
+  release check of the result point. SIGN writes r and s together.
+
+Status Codes
+------------
+
+The completion status codes are listed in the table below. When several
+apply, the first in the order of the checks of section 5.5 is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Given when
+   * - 0x00
+     - OK
+     - The job completed and its outputs are written. VERIFY accepted the
+       signature.
+   * - 0x01
+     - VERIFY_FAIL
+     - VERIFY rejected the signature, including r or s outside [1, n-1].
+   * - 0x02
+     - DESC_ERROR
+     - The descriptor read got SLVERR or DECERR. Nothing ran.
+   * - 0x03
+     - BUS_ERROR
+     - An operand load or result store got SLVERR or DECERR. Result bytes
+       already stored stay in memory.
+   * - 0x04
+     - BAD_OPCODE
+     - The opcode is 0x00 or above 0x08. Nothing ran.
+   * - 0x05
+     - BAD_CURVE
+     - The curve byte is above 15, the entry is not valid, or its field type
+       does not suit the opcode (X25519 needs a Montgomery entry, every other
+       opcode except CURVE_LOAD a Weierstrass one). Nothing ran.
+   * - 0x06
+     - KEY_ERROR
+     - The key slot byte is above 63, or the slot the job reads is not valid,
+       not owned by the job's ring, scrubbing or loading. KEYGEN's slot write
+       was refused. A Weierstrass key from a slot is not below n, or is 0
+       for SIGN.
+   * - 0x07
+     - POINT_INVALID
+     - An input point failed its checks (range, on curve, not infinity,
+       x != 0 on a binary curve, order). X25519 gave an all-zero result.
+   * - 0x08
+     - POINT_INFINITY
+     - The result point is the point at infinity, including k = 0 for
+       POINT_MUL and ECDH. Nothing is written.
+   * - 0x09
+     - FAULT
+     - A release check failed, or a store of key material was refused.
+       Nothing is written and the job's key slot is zeroized.
+   * - 0x0A
+     - CURVE_ERROR
+     - CURVE_LOAD from a ring without permission (the entry is unchanged),
+       or its parameters failed a check (the entry is left invalid).
+   * - 0x0B
+     - ENTROPY_ERROR
+     - A draw waited ENT_TIMEOUT cycles for one entropy word.
+   * - 0x0C
+     - ABORTED
+     - The ring was aborted. The job stopped at an instruction boundary, or
+       the descriptor was flushed without running.
+   * - 0x0D
+     - KEY_ZEROIZED
+     - The job's key slot was zeroized while the job ran. No result is
+       written after the zeroization.
+   * - 0x0E
+     - SCALAR_RANGE
+     - A Weierstrass scalar from memory (POINT_MUL) is not below n.
+
+Order of Checks
+---------------
+
+A job checks its descriptor and inputs in the fixed order below, and the
+first failed check gives the status.
+
+1. Opcode (BAD_OPCODE).
+2. Curve byte, entry valid and field type (BAD_CURVE). For CURVE_LOAD, the
+   ring's bit in CURVE_PERM (CURVE_ERROR).
+3. Key slot byte of an opcode that uses a slot (KEY_ERROR).
+4. Operand loads in the order in0, in1, in2 (BUS_ERROR).
+5. Key read from the slot, then scalar and key ranges (KEY_ERROR,
+   SCALAR_RANGE).
+6. Input point checks (POINT_INVALID), then for VERIFY the ranges of r and s
+   (VERIFY_FAIL).
+7. The computation and its result (POINT_INFINITY, POINT_INVALID, FAULT,
+   VERIFY_FAIL).
+
+KEY_ZEROIZED, ABORTED, BUS_ERROR and ENTROPY_ERROR can end a job at any
+instruction boundary. When several are pending at one boundary, the status
+is the first of them in that order.
+
+Curves
+======
+
+Parameter Block
+---------------
+
+CURVE_LOAD reads a parameter block at in0, made of a 16-byte header and six
+72-byte little-endian values, as the table below gives. The loaded entry is
+the descriptor's ``curve`` byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0
+     - field
+     - 0 binary Weierstrass, 1 prime Weierstrass, 2 Montgomery.
+   * - 1
+     - h
+     - Cofactor, 1, 2, 4 or 8.
+   * - 2 to 3
+     - m
+     - Binary degree, 113 to 571. Zero for other fields.
+   * - 4 to 5
+     - k1
+     - Highest middle exponent of the reduction polynomial.
+   * - 6 to 7
+     - k2
+     - Second middle exponent of a pentanomial, 0 for a trinomial.
+   * - 8 to 9
+     - k3
+     - Lowest middle exponent of a pentanomial, 0 for a trinomial.
+   * - 10 to 15
+     - zero
+     - Must be zero.
+   * - 16 to 87
+     - p
+     - Field prime. Ignored for a binary curve.
+   * - 88 to 159
+     - a
+     - Coefficient a. For a Montgomery curve, A of By^2 = x^3 + Ax^2 + x.
+   * - 160 to 231
+     - b
+     - Coefficient b. Ignored for a Montgomery curve.
+   * - 232 to 303
+     - Gx
+     - Base point x, or u for a Montgomery curve.
+   * - 304 to 375
+     - Gy
+     - Base point y. Ignored for a Montgomery curve.
+   * - 376 to 447
+     - n
+     - Order of the base point.
+
+Binary curves are y^2 + xy = x^3 + ax^2 + b over GF(2^m) with the polynomial
+x^m + x^k1 + 1 or x^m + x^k1 + x^k2 + x^k3 + 1. Prime curves are
+y^2 = x^3 + ax + b mod p.
+
+Load Checks
+-----------
+
+CURVE_LOAD checks the block and computes the entry's constants before it
+writes anything. It ends with CURVE_ERROR at the first check in the table
+below that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Curves
+     - Condition
+   * - All
+     - The ring's bit in CURVE_PERM is set.
+   * - All
+     - Field is 0, 1 or 2, h is 1, 2, 4 or 8, and bytes 10 to 15 are zero.
+   * - Binary
+     - 113 <= m <= 571 and m > k1 >= 1, with k2 = k3 = 0 or
+       k1 > k2 > k3 >= 1.
+   * - Binary
+     - The fold count F = ceil((m - 1) / (m - k1)) is at most 15.
+   * - Binary
+     - b != 0, and a, b, Gx and Gy are below 2^m.
+   * - Prime, Montgomery
+     - p is odd and 5 <= p < 2^576, and a, b, Gx and Gy are below p.
+   * - Prime
+     - 4a^3 + 27b^2 != 0 mod p.
+   * - Montgomery
+     - A^2 != 4 mod p.
+   * - All
+     - n is odd, n >= 3 and bits(h*n) <= 576.
+   * - Binary, prime
+     - G is on the curve and n*G = O.
+
+Irreducibility of the binary polynomial and primality of p and n are not
+checked. A block that passes with a reducible polynomial or a composite p or
+n gives results that the engine does not define.
+
+The engine computes the constants of the entry itself: R^2 mod p and
+R^2 mod n, -p^-1 mod 2^64 and -n^-1 mod 2^64, sqrt(b) for a binary curve,
+h*n, the ladder length L = bits(h*n) + 64, the fold count F, the draw
+candidate counts K and K_f (section 7.1), F and S. A prime Weierstrass curve
+whose group order h*n is prime to 6 uses the co-Z ladder, and any other
+prime Weierstrass curve (h > 1, or n divisible by 3) uses the XZ ladder,
+which is complete for every group order. The choice changes the cycle count
+only.
+
+Commit Rule
+-----------
+
+A CURVE_LOAD refused for permission executes nothing and leaves the existing
+entry unchanged, valid or not. A permitted load writes its values into the
+entry itself, so the entry becomes invalid at the first value written and
+valid again only when every check has passed at the end of the load. A load
+that fails a check, or ends with ABORTED, BUS_ERROR or a ring reset, leaves
+the entry invalid. A successful load sets the entry's bit in CURVE_VALID.
+
+Only one job executes at a time, and a job takes the entry that is valid when
+it starts. A job named in a descriptor that was fetched before a CURVE_LOAD
+of its entry and started after it runs on the new entry, so a job sees either
+the old or the new entry whole. Between rings the order of a CURVE_LOAD and a
+job naming its entry is free. Within a ring it is the ring order.
+
+Entropy and Scalars
+===================
+
+Draws
+-----
+
+Every random value is built from 64-bit words taken from the entropy port in
+the order the port delivers them. The draw rules are:
+
+* A candidate of b bits takes ceil(b / 64) words. The first word supplies the
+  least significant 64 bits, and the candidate is masked to b bits.
+* A key or nonce draw (RN_DRAW) uses b = bits(n) and takes exactly K
+  candidates, K = ceil(33 / t), where t is the number of leading one bits of
+  n counting its top bit. The first candidate c with 1 <= c <= n - 1 is kept.
+  Every candidate is taken and compared whatever the outcome. When none is
+  accepted, the draw repeats with K fresh candidates, and the program goes on
+  from there.
+* A blinding word (RN_BLIND) is one whole word r, and the secret scalar k is
+  used as k + r*(h*n). r can be zero.
+* A field draw (RN_FIELD) randomizes the projective coordinates of one ladder.
+  For a prime field, b = bits(p), K_f = ceil(33 / t_p) candidates with t_p
+  the leading one bits of p, and the first c with 1 <= c <= p - 1 is kept.
+  For a binary field, b = m, one candidate, kept when nonzero. When none is
+  accepted, the field draw repeats.
+
+K and K_f are at most 33. For example, sect163k1 (n = 0x4 0000...) has t = 1
+and takes 33 candidates of three words, 99 words in all, while P-256 has
+t = 32 and takes 2 candidates of four words.
+
+Draw Order
+----------
+
+Each program makes its draws in the fixed order of the table below, so a
+model that sees the same entropy stream predicts every nonce and key.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Program
+     - Draws, in order
+   * - KEYGEN
+     - Key draw (d), blinding word, one field draw for the ladder.
+   * - SIGN
+     - Nonce draw (k), blinding word, one field draw for the ladder. When
+       r = 0 or s = 0 the three draws repeat in the same order.
+   * - ECDH
+     - Blinding word, one field draw for the ladder.
+   * - POINT_MUL
+     - Blinding word, one field draw for the ladder.
+   * - X25519
+     - One field draw for the ladder. The scalar is not blinded.
+   * - VERIFY, VALIDATE, CURVE_LOAD
+     - None.
+
+The subgroup check of plain ECDH and the order check of VALIDATE and VERIFY
+use public scalars and make no draw. A program draws nothing before its input
+checks have passed, so a job that ends with an input error takes no word.
+
+A timer counts the cycles in which ``ent_ready_o`` is high and
+``ent_valid_i`` is low, and clears whenever a word is taken. When it reaches
+ENT_TIMEOUT, the job ends with ENTROPY_ERROR at its next instruction
+boundary. ENT_TIMEOUT = 0 waits without limit.
+
+Scalar Ranges
+-------------
+
+A Weierstrass scalar must satisfy k < n. A key from a slot that is not below
+n gives KEY_ERROR, and a POINT_MUL scalar from memory that is not below n
+gives SCALAR_RANGE. These checks end the job before any draw. A scalar of 0
+in POINT_MUL or ECDH runs the whole ladder and ends with POINT_INFINITY, as
+does any product that is the point at infinity. SIGN with a slot key of 0
+gives KEY_ERROR. X25519 scalars are clamped and have no range check.
+
+Input Point Checks
+------------------
+
+VALIDATE checks a point Q in this order. Both coordinates are below p (or
+below 2^m), Q is on the curve, Q is not the point at infinity, and n*Q = O
+when h > 1. The all-zero encoding (x = 0 and y = 0) stands for the point at
+infinity and fails the third check. VERIFY runs the same checks on Q first
+and ends with POINT_INVALID when one fails. ECDH runs the range and
+on-curve checks, x != 0 on a binary curve, and n*Q = O in plain mode when
+h > 1. POINT_MUL runs the range and on-curve checks, x != 0 on a binary
+curve, and h*P != O.
+
+Every program that computes a point checks the affine result on the curve
+before anything derived from it is stored. For X25519 it checks the
+Montgomery ladder relation between the final pair and u instead. A failed
+check ends the job with FAULT.
+
+Job Rings
+=========
+
+The rules of this section were model-checked with two rings of four entries
+(``make model``). The test plan (``doc/testplan.rst``) turns every case the
+model found into a top-level test.
+
+Doorbell
+--------
+
+Software writes descriptors into the entries from PROD onwards and then
+writes the new PROD. The engine takes ``(PROD - CONS) mod 2^16`` as the
+number of descriptors waiting. A descriptor entry is free for software again
+once CONS has passed it, so software keeps ``PROD - CONS <= 2^SIZE``. The
+engine does not check PROD, and whatever software does with it, the engine
+never writes a completion entry that software has not consumed.
+
+A PROD write takes effect at once, also while the ring is disabled or
+aborting. During an abort it does not extend the flush (section 8.8). A PROD
+write during a ring reset is ignored.
+
+Eligibility and Reservation
+---------------------------
+
+A ring is eligible when all of the following hold.
+
+* ENABLE is set, and ABORTING, RESETTING and HALTED are clear.
+* ``PROD != CONS``.
+* ``(CONS - CPL_CONS) mod 2^16 < 2^SIZE``, so a completion entry is free for
+  the descriptor at CONS.
+* The global QUIESCE is clear and SCRUB_DONE is set.
+
+Fetching descriptor CONS reserves completion entry CONS, and CONS increments
+when the fetch is issued. A fetched job can therefore always complete.
+Software must not move CPL_CONS past a record it has not seen, because the
+reservation counts on it.
+
+Ring Selection
+--------------
+
+Selection is weighted round-robin with the 4-bit WEIGHT of each ring. The
+engine remembers the last granted ring L and the number c of consecutive
+grants to it. At each fetch, if L is eligible and c < WEIGHT(L) + 1, L is
+granted again and c increments. Otherwise the first eligible ring in the
+order L+1, L+2, ..., 15, 0, ..., L is granted and c becomes 1. WEIGHT is read
+at the grant. After ``rst_ni``, L = 15 and c = 0, so ring 0 is searched
+first.
+
+Prefetch
+--------
+
+At most two jobs are inside the block, one running and one held, and at most
+one descriptor fetch is outstanding. A fetch is issued when no descriptor is
+held or being fetched, a ring is eligible, and the engine is idle or the
+running job is in its quiet window (section 2.4). The held job starts when
+the running job has finished. A fetch is a 64-byte read at
+``DESC base + 64 * (CONS mod 2^SIZE)``, and the grant counts whether the read
+succeeds or not.
+
+A fetched descriptor that arrives while its ring is aborting, resetting or
+halted is discarded. A held descriptor is discarded when its ring starts an
+abort or a reset, or halts. The abort flush then writes the ABORTED record of
+a discarded descriptor. A descriptor read that fails gives a DESC_ERROR
+record in its turn in ring order, after the records of earlier jobs of the
+ring.
+
+Completion Order and Phase
+--------------------------
+
+A job's completion record is written after every result store of the job has
+received its response. Records go through one writer with at most one record
+write outstanding, so records of one ring are written in ring order, and
+records of different rings in the order their jobs finish. When an abort
+flush and a finished job both wait for the writer, the job's record goes
+first.
+
+At the edge where a record write's B handshake completes with OKAY, CPL_PROD
+of its ring increments by one and the coalescing count of section 8.6 is
+updated in the same edge. A record write response for a ring that is
+resetting or halted moves no index or count.
+
+The memory holds the record from the write's data phase, which can be before
+the B response. Software can therefore see a record by its phase and consume
+it while CPL_PROD still lags, and CPL_CONS may briefly run ahead of CPL_PROD.
+
+Interrupt Coalescing
+--------------------
+
+Each ring counts its unsignalled completions U (STATUS[31:16]). At the edge
+of a record's OKAY B handshake, U increments. If U then reaches
+``max(COAL_CNT, 1)``, IRQ_CAUSE[r] is set and U and the ring's timer clear in
+that edge instead.
+
+The timer runs while U > 0, counting rising edges from the edge at which U
+became nonzero. When COAL_TMO != 0 and the timer reaches COAL_TMO, IRQ_CAUSE[r]
+is set and U and the timer clear, at the COAL_TMO-th edge after the B
+handshake of the oldest unsignalled completion. A change of COAL_TMO takes
+effect at the next comparison, so a value at or below the running timer fires
+at the next edge. COAL_TMO = 0 stops the timer from firing.
+
+IRQ_CAUSE[r] stays set until software writes 1 to it. A set and a clear in
+the same edge leave it set. ``irq_o`` follows one edge later.
+
+Enable and Disable
+------------------
+
+Clearing ENABLE stops new fetches from the ring. A running or held job of the
+ring completes normally. Setting ENABLE again resumes fetching at CONS.
+
+Abort
+-----
+
+Writing CTRL.ABORT = 1 starts an abort unless the ring is already aborting,
+resetting or halted, in which case the write is ignored. The abort takes a
+snapshot of PROD in the edge of the write and sets ABORTING. Then:
+
+1. The ring's running job stops at its next instruction boundary. Its
+   outstanding transactions receive their responses, and its record is
+   written with ABORTED. A job that had already finished keeps its own
+   status.
+2. The ring's held descriptor, and a descriptor whose fetch is outstanding
+   when it arrives, are discarded.
+3. Once no job of the ring is running, held or being fetched, the flush
+   writes an ABORTED record with cycle count 0 for every index from the
+   oldest not completed up to the snapshot minus one, in ring order. A record is written only into a
+   free completion entry (``index - CPL_CONS < 2^SIZE``), so the flush waits
+   for software to consume records. CONS advances over each flushed index
+   that was never fetched.
+4. When the flush has reached the snapshot and every transaction of the ring
+   has received its response, ENABLE and ABORTING clear, with CONS equal to
+   the snapshot.
+
+Other rings are fetched, run and completed while the flush waits, and job
+records take the writer before flush records. A doorbell during the abort
+moves PROD but is not flushed. Those descriptors run when software sets
+ENABLE again. Every ABORTED record advances CPL_PROD and counts for
+coalescing like any other record.
+
+Ring Reset
+----------
+
+Writing CTRL.RESET = 1 starts a ring reset unless one is already running. It
+sets RESETTING and clears ABORTING, which ends an abort in progress. In the
+edge of the write, every key slot owned by the ring is zeroized (section 9).
+Then:
+
+1. The ring's running job stops at its next instruction boundary, and its
+   held descriptor is discarded. No record is written for either.
+2. Every outstanding transaction of the ring (descriptor fetch, job loads and
+   stores, record writes) receives its response. These late responses move
+   no index or count and install no descriptor.
+3. When none is outstanding, PROD, CONS, CPL_PROD and CPL_CONS become 0,
+   ENABLE, HALTED and the halt cause clear, U and the timer clear,
+   IRQ_CAUSE[r] and IRQ_ERR[r] clear, and RESETTING clears.
+
+The bases, SIZE, WEIGHT, COAL_CNT and COAL_TMO are kept. Because the phase
+restarts at 1, software must clear the phase bytes of the completion ring
+before it sets ENABLE again. Otherwise a record from before the reset looks
+new.
+
+Halt
+----
+
+A record write that gets SLVERR or DECERR halts its ring. HALTED is set, the
+halt cause takes the BRESP value, IRQ_ERR[r] is set, and ABORTING clears.
+CPL_PROD does not move for the failed record. The ring's running job stops
+at its next instruction boundary and its held descriptor is discarded, with
+no record for either, and responses of the ring's other outstanding
+transactions move nothing. A halted ring is never eligible and writes no
+record until a ring reset, which is the only way out of a halt.
+
+Quiesce
+-------
+
+While CTRL.QUIESCE is set, no descriptor is fetched and no flush record is
+written. A held job still starts, and running jobs complete with their
+records. STATUS.QUIESCED is set once IDLE is set as well. Aborts and ring
+resets keep running under QUIESCE, except that the flush waits. Clearing
+QUIESCE resumes normal operation.
+
+Key Slots
+=========
+
+Slot States
+-----------
+
+Each of the 64 slots holds a 576-bit key and is in one of the states in the
+table below. No register, AXI read, completion record or job of another ring
+ever carries slot data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - empty
+     - No key. Any ring may write the slot.
+   * - loading
+     - A secure-port load is in progress. The slot is invalid, cannot be read
+       and refuses every other write. SLOT_OWNER shows the load's ring.
+   * - valid
+     - Holds a key owned by one ring. Only that ring's jobs may read it and
+       only that ring may write it.
+   * - scrubbing
+     - Zeroized and being overwritten with zero. Invalid, not readable, and
+       refuses host and keygen writes. Reaches empty when the overwrite is
+       done.
+
+Ownership Rule
+--------------
+
+A write to a slot is accepted only when the slot is empty, or valid and owned
+by the writer's ring. A write refused for ownership or state changes nothing,
+neither the key nor the owner nor the state. An accepted write leaves the slot
+valid and owned by the writer's ring. A job may read a slot only when it is
+valid and owned by the job's ring, and otherwise the job ends with KEY_ERROR
+at once, without waiting.
+
+Key Window
+----------
+
+The host writes a key through KEY_DATA0 to KEY_DATA17, where word i holds key
+bits [32i+31:32i], and then writes KEY_CMD with the slot and the owner ring.
+The commit writes all 576 bits in one step. It is accepted, with BRESP OKAY,
+when SCRUB_DONE is set and the ownership rule allows it, and refused with
+SLVERR otherwise (before SCRUB_DONE, slot owned by another ring, scrubbing or
+loading). The window is cleared to zero after every KEY_CMD write, accepted
+or refused, so words not written since the last commit are zero. The window
+reads as zero.
+
+Secure Key Port
+---------------
+
+A secure-port load (section 2.6) is judged at its first beat by the ownership
+rule. An accepted load makes the slot loading at its first beat, which
+invalidates any key it held, and makes it valid with the load's ring after
+its ninth beat. A load that does not complete zeroizes the slot. A refused
+load changes nothing.
+
+Keygen Write
+------------
+
+KEYGEN writes its key to slot ``key_slot`` in one step after the release
+check of Q and before Q is stored. The ownership rule applies with the job's
+ring as the writer, and a refused write ends the job with KEY_ERROR with
+nothing stored.
+
+Zeroization
+-----------
+
+A slot is zeroized by the following events.
+
+* A write of its number to ZEROIZE.
+* A ring reset, for every slot the ring owns, valid or loading, in the edge
+  of the RESET write.
+* A FAULT in a job that read the slot.
+* An accepted secure-port load that does not complete.
+
+A zeroized slot becomes invalid and scrubbing at the edge of the event, and
+empty once its overwrite is done. Zeroizing an empty slot makes it scrubbing
+as well. A secure-port load to a scrubbing slot waits for the scrub to end,
+and a key-window commit or keygen write to it is refused.
+
+A running job whose slot is zeroized (the slot in ``key_slot`` of an opcode
+that uses one, including the destination of KEYGEN) ends at its next
+instruction boundary with KEY_ZEROIZED, and writes no result after the
+zeroization. This holds whether or not the job has already read the key.
+
+Concurrent Requests
+===================
+
+Requests that can meet on one register, slot, entry or ring, and the outcome
+of each, are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - Two register writes
+     - Cannot meet. The single register port takes them one after the
+       other, and they act in that order.
+   * - Register read and write taken in one edge
+     - The read returns the value from before the write.
+   * - Doorbell and abort of one ring
+     - Ordered by the register port. A doorbell before the abort write is
+       inside the snapshot and flushed. A doorbell after it moves PROD only.
+   * - Doorbell and ring reset of one ring
+     - A doorbell before the RESET write is lost when the indices clear. A
+       doorbell during the reset is ignored.
+   * - Abort and ring reset of one ring
+     - A reset during an abort ends the abort. An abort during a reset is
+       ignored. A CTRL write with both bits starts the reset only.
+   * - Abort or ring reset and a late AXI response of the ring
+     - The response drains the transaction and moves no index or count.
+   * - Abort and a completion write error of the ring
+     - The ring halts and the abort ends. Only a ring reset recovers it.
+   * - CPL_CONS write and abort flush
+     - Each consumed record frees an entry that the flush can use next.
+   * - Prefetch and running job traffic
+     - Job loads and stores go first. A prefetch waits for the quiet window.
+   * - Job record and abort flush record
+     - The job record is written first.
+   * - Key-window commit and secure-port load of one slot
+     - The order is free. Each is judged by the ownership rule against the
+       state the other left. A commit during a load is refused (loading).
+   * - Secure-port load and keygen write of one slot
+     - The order is free. A keygen write during a load is refused
+       (KEY_ERROR). A load after a keygen write is accepted only for the
+       keygen ring.
+   * - Key-window commit and keygen write of one slot
+     - The order is free, with the same rule.
+   * - Zeroize and any write of one slot
+     - A zeroize during a secure-port load aborts it (ABORTED). A commit or
+       keygen write after a zeroize is refused until the scrub ends. A
+       secure-port load after it waits for the scrub.
+   * - Zeroize and a job using the slot
+     - The job ends with KEY_ZEROIZED at its next instruction boundary.
+   * - Job key read and a write to another slot
+     - The job read goes first, so the job's cycle count does not move.
+   * - Job key read and a load of its own slot
+     - A read of a loading slot gives KEY_ERROR at once. A read before the
+       first beat gets the old key.
+   * - CURVE_LOAD and a job naming its entry
+     - The order is free. The job runs on the old or the new entry whole.
+   * - Ring reset and a secure-port load for that ring
+     - The load is aborted (ABORTED) and the slot zeroized.
+   * - QUIESCE and a ring eligible for fetch
+     - No fetch starts after the QUIESCE write takes effect.
+
+Cycle Counts
+============
+
+Job Count
+---------
+
+The cycles field of a completion record counts from the cycle in which the
+sequencer accepts the job to the cycle in which it reports the job done,
+which is after every result store of the job has received its response. It
+does not include the descriptor fetch or the record write. It is zero for a
+descriptor that never started.
+
+Targets
+-------
+
+The targets below are measured at the ports by the testbench, from the B
+response of the doorbell (PROD) write to the B response of the job's
+completion record write, on an idle engine, with memory read and write
+latency of 10 cycles and no backpressure on any channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Job
+     - Limit (cycles)
+   * - sect163k1 POINT_MUL
+     - 4,000
+   * - sect571r1 POINT_MUL
+     - 60,000
+   * - P-256 SIGN
+     - 70,000
+   * - P-256 VERIFY
+     - 90,000
+   * - P-521 SIGN
+     - 550,000
+
+For every curve and every secret-scalar operation (KEYGEN, ECDH, SIGN,
+POINT_MUL and X25519), the count from job start to completion is the same
+for 200 random scalars and keys, whatever other rings and the key window do
+meanwhile. The count of such a job depends only on the curve, the program
+and the memory latency. A SIGN that draws a second nonce (r = 0 or s = 0) or
+repeats a draw with no accepted candidate is longer by a fixed amount per
+repetition, which is a public event.
