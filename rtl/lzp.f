@@ -31,5 +31,6 @@ rtl/lzp_dma_read.sv
 rtl/lzp_dma_write.sv
 rtl/lzp_dma.sv
 rtl/lzp_host_ring.sv
+rtl/lzp_host_regs.sv
 rtl/lzp_host.sv
 rtl/lzp_top.sv

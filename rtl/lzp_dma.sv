@@ -4,6 +4,7 @@
 
 module lzp_dma
   import lzp_pkg::*;
+  import lzp_dma_pkg::*;
 #(
   parameter lzp_cfg_t Cfg        = LzpCfg,
   parameter type      axi_req_t  = lzp_axi_req_t,
@@ -50,4 +51,321 @@ module lzp_dma
   output logic                    store_refused_o,
   output logic [Cfg.NumRings-1:0] ring_busy_o
 );
+
+  // ===========================================================================
+  // Constants and types
+  // ===========================================================================
+
+  localparam int unsigned OrderDepth    = 8;
+  localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
+  localparam int unsigned PostedWidth   = 3;
+
+  typedef enum logic [1:0] {
+    KindLoad    = 2'd0,
+    KindStore   = 2'd1,
+    KindRefused = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    kind_e     kind;
+    reg_addr_t dst;
+  } order_t;
+
+  // ===========================================================================
+  // Request decode
+  // ===========================================================================
+
+  logic [1:0]  req_kind;
+  logic [3:0]  req_element;
+  logic [2:0]  req_pointer;
+  logic        req_store;
+  dma_addr_t   req_base;
+  logic [10:0] req_offset;
+  dma_len_t    req_len;
+  logic        req_big;
+  dma_cmd_t    req_cmd;
+
+  assign req_kind    = req_i.imm[8:7];
+  assign req_element = req_i.imm[6:3];
+  assign req_pointer = req_i.imm[2:0];
+  assign req_store   = (req_i.op == DM_STORE);
+
+  // pointers 6 and 7 do not exist and read as out1
+  always_comb begin
+    unique case (req_pointer)
+      3'd0:    req_base = job_i.desc.in0;
+      3'd1:    req_base = job_i.desc.in1;
+      3'd2:    req_base = job_i.desc.in2;
+      3'd3:    req_base = job_i.desc.in3;
+      3'd4:    req_base = job_i.desc.out0;
+      default: req_base = job_i.desc.out1;
+    endcase
+  end
+
+  // Lengths above one operand are cut to 72 bytes.
+  always_comb begin
+    req_len    = dma_len_t'(OperandBytes);
+    req_offset = '0;
+    req_big    = 1'b0;
+    unique case (req_kind)
+      2'd0, 2'd1: begin
+        if (req_kind == 2'd0) begin
+          req_len = (curve_i.field_bytes > 8'(OperandBytes)) ? dma_len_t'(OperandBytes) :
+                                                                dma_len_t'(curve_i.field_bytes);
+        end else begin
+          req_len = (curve_i.scalar_bytes > 8'(OperandBytes)) ? dma_len_t'(OperandBytes) :
+                                                                 dma_len_t'(curve_i.scalar_bytes);
+        end
+        req_offset = 11'(req_element) * 11'(req_len);
+        req_big    = req_store ? job_i.desc.flags[FlagOutBig] : job_i.desc.flags[FlagInBig];
+      end
+      2'd2: begin
+        req_offset = 11'd16 + 11'(req_element) * 11'(OperandBytes);
+      end
+      default: begin
+        req_len = dma_len_t'(16);
+      end
+    endcase
+  end
+
+  // only the operand sizes of the curve and the a operand are used
+  logic unused_inputs;
+  assign unused_inputs = ^{curve_i, req_i.b, req_i.ctx, req_i.acc, req_i.csel, req_i.swap,
+                           req_i.b_secret, req_i.imm[ImmWidth-1:9]};
+
+  assign req_cmd = shape(req_base + dma_addr_t'(req_offset), req_len, req_big);
+
+  // ===========================================================================
+  // Acceptance and response order
+  // ===========================================================================
+
+  order_t                 order_q [OrderDepth];
+  logic [OrderPtrWidth:0] order_wr_q;
+  logic [OrderPtrWidth:0] order_rd_q;
+  logic                   order_full;
+  logic                   order_empty;
+  order_t                 order_head;
+  logic                   load_full;
+  logic                   load_empty;
+  logic                   store_ready;
+  logic                   req_fire;
+  logic                   accept_load;
+  logic                   accept_store;
+  logic                   accept_refused;
+  logic                   rsp_fire;
+
+  assign order_full  = (order_wr_q - order_rd_q) == (OrderPtrWidth + 1)'(OrderDepth);
+  assign order_empty = (order_wr_q == order_rd_q);
+  assign order_head  = order_q[order_rd_q[OrderPtrWidth-1:0]];
+
+  assign req_ready_o    = !order_full && !load_full && store_ready;
+  assign req_fire       = req_valid_i && req_ready_o;
+  assign accept_load    = req_fire && !req_store;
+  assign accept_store   = req_fire && req_store && !req_i.a_secret;
+  assign accept_refused = req_fire && req_store && req_i.a_secret;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_wr_q      <= '0;
+      order_rd_q      <= '0;
+      store_refused_o <= 1'b0;
+    end else begin
+      store_refused_o <= accept_refused;
+      if (req_fire) begin
+        order_q[order_wr_q[OrderPtrWidth-1:0]] <= '{
+          kind: accept_load ? KindLoad : (accept_store ? KindStore : KindRefused),
+          dst:  req_i.dst
+        };
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Job ring and sticky bus error
+  // ===========================================================================
+
+  // A new job is seen as a rise of job_active_i or a change of ring or index.
+  ring_t       job_ring_q;
+  logic        job_active_q;
+  ring_t       job_seen_ring_q;
+  ring_index_t job_seen_index_q;
+  logic        job_start;
+  logic        load_error;
+  logic        store_error;
+
+  assign job_start = job_active_i &&
+                     (!job_active_q || job_i.ring != job_seen_ring_q || job_i.index != job_seen_index_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_ring_q       <= '0;
+      job_active_q     <= 1'b0;
+      job_seen_ring_q  <= '0;
+      job_seen_index_q <= '0;
+      bus_error_o      <= 1'b0;
+    end else begin
+      job_active_q     <= job_active_i;
+      job_seen_ring_q  <= job_i.ring;
+      job_seen_index_q <= job_i.index;
+      if (req_fire) begin
+        job_ring_q <= job_i.ring;
+      end
+      if (job_start) begin
+        bus_error_o <= 1'b0;
+      end else if (load_error || store_error) begin
+        bus_error_o <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read and write sides
+  // ===========================================================================
+
+  logic                    result_valid;
+  logic                    result_take;
+  operand_t                result_data;
+  logic                    result_error;
+  logic                    store_posted;
+  logic                    store_idle;
+  logic [Cfg.NumRings-1:0] fetch_rings;
+  logic [Cfg.NumRings-1:0] cpl_rings;
+
+  lzp_dma_read #(
+    .Cfg  (Cfg),
+    .ax_t (lzp_axi_ax_t),
+    .r_t  (lzp_axi_r_t)
+  ) u_read (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ar_valid_o        (axi_req_o.ar_valid),
+    .ar_ready_i        (axi_rsp_i.ar_ready),
+    .ar_o              (axi_req_o.ar),
+    .r_valid_i         (axi_rsp_i.r_valid),
+    .r_ready_o         (axi_req_o.r_ready),
+    .r_i               (axi_rsp_i.r),
+    .load_valid_i      (accept_load),
+    .load_i            (req_cmd),
+    .load_full_o       (load_full),
+    .load_empty_o      (load_empty),
+    .result_valid_o    (result_valid),
+    .result_take_i     (result_take),
+    .result_data_o     (result_data),
+    .result_error_o    (result_error),
+    .load_error_o      (load_error),
+    .fetch_valid_i     (fetch_valid_i),
+    .fetch_ready_o     (fetch_ready_o),
+    .fetch_req_i       (fetch_req_i),
+    .fetch_rsp_valid_o (fetch_rsp_valid_o),
+    .fetch_rsp_o       (fetch_rsp_o),
+    .fetch_rings_o     (fetch_rings)
+  );
+
+  lzp_dma_write #(
+    .Cfg  (Cfg),
+    .ax_t (lzp_axi_ax_t),
+    .w_t  (lzp_axi_w_t),
+    .b_t  (lzp_axi_b_t)
+  ) u_write (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .aw_valid_o       (axi_req_o.aw_valid),
+    .aw_ready_i       (axi_rsp_i.aw_ready),
+    .aw_o             (axi_req_o.aw),
+    .w_valid_o        (axi_req_o.w_valid),
+    .w_ready_i        (axi_rsp_i.w_ready),
+    .w_o              (axi_req_o.w),
+    .b_valid_i        (axi_rsp_i.b_valid),
+    .b_ready_o        (axi_req_o.b_ready),
+    .b_i              (axi_rsp_i.b),
+    .store_valid_i    (accept_store),
+    .store_ready_o    (store_ready),
+    .store_i          (req_cmd),
+    .store_data_i     (req_i.a),
+    .store_ring_i     (job_i.ring),
+    .store_posted_o   (store_posted),
+    .store_error_o    (store_error),
+    .store_idle_o     (store_idle),
+    .cplw_valid_i     (cplw_valid_i),
+    .cplw_ready_o     (cplw_ready_o),
+    .cplw_req_i       (cplw_req_i),
+    .cplw_rsp_valid_o (cplw_rsp_valid_o),
+    .cplw_rsp_o       (cplw_rsp_o),
+    .cpl_rings_o      (cpl_rings)
+  );
+
+  // ===========================================================================
+  // Responses to the sequencer
+  // ===========================================================================
+
+  logic [PostedWidth-1:0] posted_q;
+  logic                   head_ready;
+
+  always_comb begin
+    unique case (order_head.kind)
+      KindLoad:  head_ready = result_valid;
+      KindStore: head_ready = (posted_q != '0);
+      default:   head_ready = 1'b1;
+    endcase
+  end
+
+  assign rsp_valid_o = !order_empty && head_ready;
+  assign rsp_fire    = rsp_valid_o && rsp_ready_i;
+  assign result_take = rsp_fire && (order_head.kind == KindLoad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_q <= '0;
+    end else begin
+      posted_q <= posted_q + PostedWidth'(store_posted) -
+                  PostedWidth'(rsp_fire && order_head.kind == KindStore);
+    end
+  end
+
+  always_comb begin
+    rsp_o        = '0;
+    rsp_o.dst    = order_head.dst;
+    rsp_o.wen    = (order_head.kind == KindLoad);
+    rsp_o.secret = 1'b0;
+    if (order_head.kind == KindLoad) begin
+      rsp_o.data             = result_data;
+      rsp_o.flags[FlagError] = result_error;
+      rsp_o.flags[FlagZero]  = (result_data == '0);
+    end else if (order_head.kind == KindRefused) begin
+      rsp_o.flags[FlagError] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Idle and ring activity
+  // ===========================================================================
+
+  assign job_idle_o = order_empty && load_empty && store_idle;
+
+  always_comb begin
+    ring_busy_o = fetch_rings | cpl_rings;
+    if (!job_idle_o) begin
+      ring_busy_o[job_ring_q] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  rsp_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o));
+  order_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_fire |-> !order_full);
+  posted_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_fire && order_head.kind == KindStore |-> posted_q != '0);
+  no_store_while_refused : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept_refused |-> !accept_store);
+`endif
+
 endmodule

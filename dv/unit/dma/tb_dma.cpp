@@ -1,0 +1,750 @@
+// =============================================================================
+// tb_dma.cpp : lzp_dma unit testbench
+// =============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlzp_dma_tb.h"
+#include "axi_memory.h"
+#include "verilated.h"
+
+// ============================================================================
+// Wide signal helpers
+// ============================================================================
+
+template <std::size_t N>
+static void put_bytes(VlWide<N> &w, const uint8_t *src, unsigned count) {
+  for (std::size_t i = 0; i < N; i++) w[i] = 0;
+  for (unsigned i = 0; i < count; i++) w[i / 4] |= uint32_t(src[i]) << (8 * (i % 4));
+}
+
+template <std::size_t N>
+static void get_bytes(const VlWide<N> &w, uint8_t *dst, unsigned count) {
+  for (unsigned i = 0; i < count; i++) dst[i] = uint8_t(w[i / 4] >> (8 * (i % 4)));
+}
+
+// ============================================================================
+// Sequencer requests and expectations
+// ============================================================================
+
+enum { OpLoad = 0, OpStore = 1 };
+enum { IdDesc = 0, IdLoad = 1, IdStore = 2, IdCpl = 3 };
+enum { FlagZero = 0, FlagError = 3 };
+
+struct JobRequest {
+  unsigned op = OpLoad;
+  unsigned dst = 0;
+  unsigned kind = 0;
+  unsigned element = 0;
+  unsigned pointer = 0;
+  bool big = false;
+  bool secret = false;
+  uint64_t ptr = 0;
+  unsigned field_bytes = 32;
+  unsigned scalar_bytes = 32;
+  uint8_t value[72] = {};
+};
+
+struct JobExpect {
+  unsigned dst;
+  bool wen;
+  bool error;
+  uint8_t data[72];
+};
+
+struct FetchRequest {
+  unsigned ring;
+  uint64_t addr;
+};
+
+struct CplRequest {
+  unsigned ring;
+  uint64_t addr;
+  uint8_t record[16];
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vlzp_dma_tb> top;
+  std::mt19937_64 rng;
+  AxiMemory mem;
+  std::map<uint64_t, uint8_t> shadow;  // expected contents of written bytes
+  uint64_t cycle = 0;
+  std::vector<std::string> failures;
+
+  std::deque<JobRequest> job_queue;
+  std::deque<JobExpect> job_expect;
+  std::deque<FetchRequest> fetch_queue;
+  std::deque<FetchRequest> fetch_expect;
+  std::deque<CplRequest> cpl_queue;
+  std::deque<CplRequest> cpl_expect;
+  unsigned req_valid_pct = 100;
+  unsigned rsp_ready_pct = 100;
+  unsigned fetch_valid_pct = 100;
+  unsigned cpl_valid_pct = 100;
+  bool job_active = true;
+  unsigned job_ring = 0;
+  bool req_valid = false;
+  bool fetch_valid = false;
+  bool cpl_valid = false;
+  bool rsp_ready = false;
+  unsigned refused_pulses = 0;
+  unsigned bus_error_seen = 0;
+  std::vector<unsigned> ring_busy_seen;
+  std::vector<unsigned> ar_ids;
+
+  Bench(int argc, char **argv, uint64_t seed) : ctx(new VerilatedContext), rng(seed) {
+    ctx->commandArgs(argc, argv);
+    top.reset(new Vlzp_dma_tb(ctx.get()));
+    mem.rng = &rng;
+    ring_busy_seen.assign(16, 0);
+  }
+
+  void fail(const std::string &msg) {
+    if (failures.size() < 20) failures.push_back(msg);
+  }
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  void reset() {
+    mem.reset();
+    job_queue.clear();
+    job_expect.clear();
+    fetch_queue.clear();
+    fetch_expect.clear();
+    cpl_queue.clear();
+    cpl_expect.clear();
+    req_valid = fetch_valid = cpl_valid = false;
+    apply_inputs();
+    // reset settles before the first edge, so assertions never see pre-reset state
+    top->rst_ni = 0;
+    top->clk_i = 0;
+    top->eval();
+    top->eval();
+    for (int i = 0; i < 4; i++) {
+      top->clk_i = 1;
+      top->eval();
+      top->clk_i = 0;
+      top->eval();
+    }
+    top->rst_ni = 1;
+    top->eval();
+  }
+
+  // --------------------------------------------------------------------------
+  // Input drive
+  // --------------------------------------------------------------------------
+
+  void apply_inputs() {
+    top->ar_ready_i = mem.ar_ready;
+    top->aw_ready_i = mem.aw_ready;
+    top->w_ready_i = mem.w_ready;
+    top->r_valid_i = mem.r_valid;
+    top->r_id_i = mem.r_id;
+    put_bytes(top->r_data_i, mem.r_data, 16);
+    top->r_resp_i = mem.r_resp;
+    top->r_last_i = mem.r_last;
+    top->b_valid_i = mem.b_valid;
+    top->b_id_i = mem.b_id;
+    top->b_resp_i = mem.b_resp;
+
+    top->job_active_i = job_active;
+    top->job_ring_i = job_ring;
+    top->req_valid_i = req_valid;
+    if (!job_queue.empty()) {
+      const JobRequest &r = job_queue.front();
+      top->req_op_i = r.op;
+      top->req_dst_i = r.dst;
+      top->req_imm_i = (r.kind << 7) | (r.element << 3) | r.pointer;
+      top->req_a_secret_i = r.secret;
+      put_bytes(top->req_a_i, r.value, 72);
+      top->ptr0_i = top->ptr1_i = top->ptr2_i = top->ptr3_i = 0;
+      top->ptr4_i = top->ptr5_i = 0;
+      uint64_t *ptrs[6] = {&top->ptr0_i, &top->ptr1_i, &top->ptr2_i,
+                           &top->ptr3_i, &top->ptr4_i, &top->ptr5_i};
+      *ptrs[r.pointer] = r.ptr;
+      top->desc_flags_i = r.big ? (r.op == OpStore ? 0x4 : 0x2) : 0;
+      top->field_bytes_i = r.field_bytes;
+      top->scalar_bytes_i = r.scalar_bytes;
+    }
+    top->rsp_ready_i = rsp_ready;
+
+    top->fetch_valid_i = fetch_valid;
+    if (!fetch_queue.empty()) {
+      top->fetch_ring_i = fetch_queue.front().ring;
+      top->fetch_addr_i = fetch_queue.front().addr;
+    }
+    top->cplw_valid_i = cpl_valid;
+    if (!cpl_queue.empty()) {
+      top->cplw_ring_i = cpl_queue.front().ring;
+      top->cplw_addr_i = cpl_queue.front().addr;
+      put_bytes(top->cplw_record_i, cpl_queue.front().record, 16);
+    }
+  }
+
+  bool chance(unsigned pct) { return rng() % 100 < pct; }
+
+  // --------------------------------------------------------------------------
+  // One clock cycle
+  // --------------------------------------------------------------------------
+
+  void step() {
+    mem.now = cycle;
+    mem.drive();
+    if (!req_valid && !job_queue.empty() && chance(req_valid_pct)) req_valid = true;
+    if (!fetch_valid && !fetch_queue.empty() && chance(fetch_valid_pct)) fetch_valid = true;
+    if (!cpl_valid && !cpl_queue.empty() && chance(cpl_valid_pct)) cpl_valid = true;
+    rsp_ready = chance(rsp_ready_pct);
+    apply_inputs();
+    top->clk_i = 0;
+    top->eval();
+    sample();
+    top->clk_i = 1;
+    top->eval();
+    cycle++;
+  }
+
+  void sample() {
+    // AXI channels
+    if (top->ar_valid_o && top->ar_ready_i) {
+      mem.on_ar(top->ar_id_o, top->ar_addr_o, top->ar_len_o, top->ar_size_o, top->ar_burst_o,
+                top->ar_cache_o, top->ar_prot_o);
+      ar_ids.push_back(top->ar_id_o);
+      if (mem.reads_open > 8) fail("more than 8 reads in flight");
+    }
+    if (top->r_valid_i && top->r_ready_o) mem.on_r_fire();
+    if (top->aw_valid_o && top->aw_ready_i)
+      mem.on_aw(top->aw_id_o, top->aw_addr_o, top->aw_len_o, top->aw_size_o, top->aw_burst_o,
+                top->aw_cache_o, top->aw_prot_o);
+    if (top->w_valid_o && top->w_ready_i) {
+      uint8_t data[16];
+      get_bytes(top->w_data_o, data, 16);
+      mem.on_w(data, top->w_strb_o, top->w_last_o);
+    }
+    if (top->b_valid_i && top->b_ready_o) mem.on_b_fire();
+    if (mem.writes_open > 8) fail("more than 8 writes outstanding");
+    if (mem.cpl_open > 1) fail("more than one completion write outstanding");
+
+    // sequencer port
+    if (top->req_valid_i && top->req_ready_o) {
+      accept_job(job_queue.front());
+      job_queue.pop_front();
+      req_valid = false;
+    }
+    if (top->rsp_valid_o && top->rsp_ready_i) check_rsp();
+    if (top->store_refused_o) refused_pulses++;
+    if (top->bus_error_o) bus_error_seen++;
+    for (unsigned r = 0; r < 16; r++)
+      if (top->ring_busy_o >> r & 1) ring_busy_seen[r]++;
+
+    // descriptor fetch port
+    if (top->fetch_valid_i && top->fetch_ready_o) {
+      fetch_expect.push_back(fetch_queue.front());
+      fetch_queue.pop_front();
+      fetch_valid = false;
+    }
+    if (top->fetch_rsp_valid_o) check_fetch();
+
+    // completion writes
+    if (top->cplw_valid_i && top->cplw_ready_o) {
+      const CplRequest &c = cpl_queue.front();
+      if (mem.resp_of(c.addr) == 0)
+        for (int i = 0; i < 16; i++) shadow[(c.addr & ~15ull) + i] = c.record[i];
+      cpl_expect.push_back(c);
+      cpl_queue.pop_front();
+      cpl_valid = false;
+    }
+    if (top->cplw_rsp_valid_o) check_cpl();
+
+    for (auto &e : mem.errors) fail("AXI: " + e);
+    mem.errors.clear();
+  }
+
+  // --------------------------------------------------------------------------
+  // Reference behaviour of one request
+  // --------------------------------------------------------------------------
+
+  static unsigned length_of(const JobRequest &r) {
+    switch (r.kind) {
+      case 0: return r.field_bytes > 72 ? 72 : r.field_bytes;
+      case 1: return r.scalar_bytes > 72 ? 72 : r.scalar_bytes;
+      case 2: return 72;
+      default: return 16;
+    }
+  }
+
+  static uint64_t address_of(const JobRequest &r) {
+    unsigned len = length_of(r);
+    switch (r.kind) {
+      case 0:
+      case 1: return r.ptr + uint64_t(r.element) * len;
+      case 2: return r.ptr + 16 + 72ull * r.element;
+      default: return r.ptr;
+    }
+  }
+
+  bool span_error(uint64_t addr, unsigned len) {
+    unsigned used = len ? len : 1;
+    for (uint64_t a = addr & ~15ull; a < addr + used; a += 16)
+      if (mem.resp_of(a)) return true;
+    return false;
+  }
+
+  void accept_job(const JobRequest &r) {
+    JobExpect e{};
+    e.dst = r.dst;
+    unsigned len = length_of(r);
+    uint64_t addr = address_of(r);
+    bool big = r.big && r.kind < 2;
+    if (r.op == OpLoad) {
+      e.wen = true;
+      e.error = span_error(addr, len);
+      for (unsigned i = 0; i < len; i++) {
+        uint8_t b = mem.read(addr + i);
+        e.data[big ? len - 1 - i : i] = b;
+      }
+    } else {
+      e.wen = false;
+      e.error = r.secret;
+      if (!r.secret)
+        for (unsigned i = 0; i < len; i++)
+          if (mem.resp_of(addr + i) == 0) shadow[addr + i] = r.value[big ? len - 1 - i : i];
+    }
+    job_expect.push_back(e);
+  }
+
+  void check_rsp() {
+    if (job_expect.empty()) {
+      fail("response with none expected");
+      return;
+    }
+    JobExpect e = job_expect.front();
+    job_expect.pop_front();
+    uint8_t data[72];
+    get_bytes(top->rsp_data_o, data, 72);
+    bool error = top->rsp_flags_o >> FlagError & 1;
+    if (top->rsp_dst_o != e.dst) fail("response dst mismatch");
+    if (bool(top->rsp_wen_o) != e.wen) fail("response wen mismatch");
+    if (top->rsp_secret_o) fail("response tagged secret");
+    if (error != e.error) fail("response error flag mismatch");
+    if (e.wen && !e.error && memcmp(data, e.data, 72) != 0) {
+      char buf[160];
+      snprintf(buf, sizeof buf, "load data mismatch at cycle %llu (dst %u)",
+               (unsigned long long)cycle, e.dst);
+      fail(buf);
+    }
+    if (e.wen && !e.error) {
+      bool zero = true;
+      for (int i = 0; i < 72; i++) zero = zero && data[i] == 0;
+      if (bool(top->rsp_flags_o >> FlagZero & 1) != zero) fail("zero flag mismatch");
+    }
+  }
+
+  void check_fetch() {
+    if (fetch_expect.empty()) {
+      fail("descriptor with none expected");
+      return;
+    }
+    FetchRequest f = fetch_expect.front();
+    fetch_expect.pop_front();
+    bool error = span_error(f.addr & ~63ull, 64);
+    if (bool(top->fetch_rsp_error_o) != error) fail("descriptor error flag mismatch");
+    if (!error) {
+      uint8_t d[64];
+      get_bytes(top->fetch_rsp_desc_o, d, 64);
+      for (int i = 0; i < 64; i++)
+        if (d[i] != mem.read((f.addr & ~63ull) + i)) {
+          fail("descriptor data mismatch");
+          break;
+        }
+    }
+  }
+
+  void check_cpl() {
+    if (cpl_expect.empty()) {
+      fail("completion response with none expected");
+      return;
+    }
+    CplRequest c = cpl_expect.front();
+    cpl_expect.pop_front();
+    if (top->cplw_rsp_ring_o != c.ring) fail("completion response ring mismatch");
+    if (bool(top->cplw_rsp_error_o) != bool(mem.resp_of(c.addr))) fail("completion error mismatch");
+  }
+
+  // --------------------------------------------------------------------------
+  // Run until every queue drains
+  // --------------------------------------------------------------------------
+
+  bool drained() {
+    return job_queue.empty() && job_expect.empty() && fetch_queue.empty() &&
+           fetch_expect.empty() && cpl_queue.empty() && cpl_expect.empty() && mem.idle() &&
+           top->job_idle_o && top->ring_busy_o == 0 && !req_valid && !fetch_valid && !cpl_valid;
+  }
+
+  bool run(uint64_t limit = 200000) {
+    uint64_t start = cycle;
+    int quiet = 0;
+    while (cycle - start < limit) {
+      step();
+      quiet = drained() ? quiet + 1 : 0;
+      if (quiet > 4) return true;
+    }
+    fail("watchdog expired, traffic did not drain");
+    return false;
+  }
+
+  void check_shadow() {
+    for (auto &kv : shadow)
+      if (mem.read(kv.first) != kv.second) {
+        char buf[120];
+        snprintf(buf, sizeof buf, "memory mismatch at 0x%llx", (unsigned long long)kv.first);
+        fail(buf);
+        break;
+      }
+  }
+
+  // writes must touch only the bytes the test expects
+  void check_untouched() {
+    for (auto &kv : mem.bytes)
+      if (!shadow.count(kv.first)) {
+        char buf[120];
+        snprintf(buf, sizeof buf, "unexpected write at 0x%llx", (unsigned long long)kv.first);
+        fail(buf);
+        break;
+      }
+  }
+};
+
+// ============================================================================
+// Test cases
+// ============================================================================
+
+static const unsigned Sizes[] = {21, 36, 66, 72};
+
+static void random_value(Bench &b, JobRequest &r) {
+  for (int i = 0; i < 72; i++) r.value[i] = uint8_t(b.rng());
+}
+
+static JobRequest field_request(Bench &b, unsigned op, uint64_t addr, unsigned size, bool big) {
+  JobRequest r;
+  r.op = op;
+  r.dst = unsigned(b.rng() % 32);
+  r.kind = 0;
+  r.pointer = unsigned(b.rng() % 6);
+  r.ptr = addr;
+  r.field_bytes = size;
+  r.big = big;
+  random_value(b, r);
+  return r;
+}
+
+static void settle_random(Bench &b, unsigned pct) {
+  b.mem.set.ar_ready_pct = pct;
+  b.mem.set.aw_ready_pct = pct;
+  b.mem.set.w_ready_pct = pct;
+  b.mem.set.r_valid_pct = pct;
+  b.mem.set.b_valid_pct = pct;
+  b.req_valid_pct = pct;
+  b.rsp_ready_pct = pct;
+  b.fetch_valid_pct = pct;
+  b.cpl_valid_pct = pct;
+}
+
+static void test_load_alignment(Bench &b) {
+  settle_random(b, 70);
+  b.mem.set.max_latency = 20;
+  uint64_t base = 0x10000;
+  for (unsigned size : Sizes)
+    for (unsigned offset = 0; offset < 16; offset++)
+      for (int big = 0; big < 2; big++) {
+        b.job_queue.push_back(field_request(b, OpLoad, base + offset, size, big));
+        base += 0x100;
+      }
+  b.run();
+}
+
+static void test_store_alignment(Bench &b) {
+  settle_random(b, 70);
+  b.mem.set.max_latency = 20;
+  uint64_t base = 0x40000;
+  for (unsigned size : Sizes)
+    for (unsigned offset = 0; offset < 16; offset++)
+      for (int big = 0; big < 2; big++) {
+        b.job_queue.push_back(field_request(b, OpStore, base + offset, size, big));
+        base += 0x100;
+      }
+  b.run();
+  b.check_shadow();
+  b.check_untouched();
+}
+
+static void test_kinds(Bench &b) {
+  settle_random(b, 80);
+  for (unsigned kind = 0; kind < 4; kind++)
+    for (unsigned element = 0; element < 6; element++)
+      for (unsigned op = 0; op < 2; op++) {
+        JobRequest r;
+        r.op = op;
+        r.kind = kind;
+        r.element = element;
+        r.pointer = (element + kind) % 6;
+        r.dst = element + 8 * kind;
+        r.field_bytes = 66;
+        r.scalar_bytes = 33;
+        r.big = (element & 1) != 0;
+        r.ptr = (op ? 0x90000 : 0x80000) + 0x800 * (kind * 6 + element) + element * 3;
+        random_value(b, r);
+        b.job_queue.push_back(r);
+      }
+  b.run();
+  b.check_shadow();
+  b.check_untouched();
+}
+
+static void test_page_cross(Bench &b) {
+  settle_random(b, 60);
+  b.mem.set.max_latency = 30;
+  for (unsigned k = 1; k <= 72; k++) {
+    unsigned size = Sizes[k % 4];
+    uint64_t page = 0x100000 + 0x2000ull * k;
+    b.job_queue.push_back(field_request(b, OpLoad, page - k, size, k & 1));
+    b.job_queue.push_back(field_request(b, OpStore, page + 0x1000 - k, size, k & 2));
+  }
+  b.run();
+  b.check_shadow();
+  b.check_untouched();
+  unsigned split = 0;
+  for (auto &a : b.mem.ar_log) split += (a.addr & 0xFFF) == 0;
+  if (split == 0) b.fail("no burst started at a page boundary");
+}
+
+static void add_fetches(Bench &b, unsigned count, uint64_t base) {
+  for (unsigned i = 0; i < count; i++)
+    b.fetch_queue.push_back(FetchRequest{unsigned(b.rng() % 16), base + 64ull * (b.rng() % 512)});
+}
+
+static void add_completions(Bench &b, unsigned count, uint64_t base) {
+  for (unsigned i = 0; i < count; i++) {
+    CplRequest c;
+    c.ring = unsigned(b.rng() % 16);
+    c.addr = base + 16ull * i;
+    for (int k = 0; k < 16; k++) c.record[k] = uint8_t(b.rng());
+    b.cpl_queue.push_back(c);
+  }
+}
+
+static void test_mixed(Bench &b) {
+  settle_random(b, 50);
+  b.mem.set.max_latency = 60;
+  b.mem.set.interleave = true;
+  for (unsigned i = 0; i < 300; i++) {
+    unsigned op = b.rng() % 3 == 0 ? OpStore : OpLoad;
+    uint64_t addr = (op ? 0x800000 : 0x400000) + 0x200ull * i + b.rng() % 0x100;
+    if (i % 17 == 0) addr = (addr | 0xFFF) - b.rng() % 40;
+    b.job_queue.push_back(field_request(b, op, addr, 1 + b.rng() % 72, b.rng() & 1));
+  }
+  add_fetches(b, 80, 0x200000);
+  add_completions(b, 80, 0x300000);
+  b.run(400000);
+  b.check_shadow();
+  b.check_untouched();
+  if (b.mem.reads_max < 4) b.fail("fewer than 4 reads were ever in flight");
+}
+
+static void test_read_limit(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 200;
+  b.mem.set.max_latency = 200;
+  for (unsigned k = 0; k < 12; k++)
+    b.job_queue.push_back(field_request(b, OpLoad, 0x500000 + 0x1000ull * (k + 1) - 8, 72, false));
+  add_fetches(b, 6, 0x600000);
+  b.run();
+  if (b.mem.reads_max != 8) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "peak reads in flight %u, expected 8", b.mem.reads_max);
+    b.fail(buf);
+  }
+}
+
+static void test_write_limit(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 150;
+  b.mem.set.max_latency = 150;
+  for (unsigned k = 0; k < 10; k++)
+    b.job_queue.push_back(field_request(b, OpStore, 0xB00000 + 0x1000ull * (k + 1) - 8, 72, false));
+  add_completions(b, 6, 0xB80000);
+  b.run();
+  b.check_shadow();
+  b.check_untouched();
+  if (b.mem.writes_max != 8) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "peak writes outstanding %u, expected 8", b.mem.writes_max);
+    b.fail(buf);
+  }
+}
+
+static void test_priority(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 5;
+  b.mem.set.max_latency = 5;
+  b.ar_ids.clear();
+  b.fetch_queue.push_back(FetchRequest{3, 0x700000});
+  for (unsigned k = 0; k < 3; k++)
+    b.job_queue.push_back(field_request(b, OpLoad, 0x710000 + 0x100 * k, 72, false));
+  b.run();
+  if (b.ar_ids.size() != 4 || b.ar_ids[0] != IdLoad || b.ar_ids[3] != IdDesc)
+    b.fail("descriptor fetch was not ordered behind the job loads");
+}
+
+static void test_errors(Bench &b) {
+  settle_random(b, 60);
+  b.mem.set.max_latency = 30;
+  b.mem.error_pages[0xA00000 >> 12] = 2;
+  b.mem.error_pages[0xA02000 >> 12] = 3;
+  b.mem.error_pages[0xB00000 >> 12] = 2;
+  b.mem.error_pages[0xC00000 >> 12] = 3;
+  b.mem.error_pages[0xD00000 >> 12] = 2;
+  for (unsigned i = 0; i < 40; i++) {
+    uint64_t bad = (i & 1 ? 0xA00000 : 0xA02000) + 0x40 * i + i % 16;
+    uint64_t good = 0xA10000 + 0x100 * i + i % 16;
+    b.job_queue.push_back(field_request(b, OpLoad, i % 3 ? bad : good, Sizes[i % 4], i & 2));
+  }
+  for (unsigned i = 0; i < 20; i++)
+    b.job_queue.push_back(field_request(b, OpStore, 0xA01000 - 8 + (i % 2) * 0x40, 36, false));
+  // a load that starts in a good page and ends in a failing one
+  b.job_queue.push_back(field_request(b, OpLoad, 0xA01FF0, 72, false));
+  for (unsigned i = 0; i < 10; i++) {
+    b.fetch_queue.push_back(FetchRequest{i, 0xB00000 + 64ull * i});
+    b.fetch_queue.push_back(FetchRequest{i, 0xB10000 + 64ull * i});
+  }
+  for (unsigned i = 0; i < 10; i++) {
+    CplRequest c;
+    c.ring = i;
+    c.addr = (i & 1 ? 0xD00000 : 0xD10000) + 16ull * i;
+    for (int k = 0; k < 16; k++) c.record[k] = uint8_t(b.rng());
+    b.cpl_queue.push_back(c);
+  }
+  b.bus_error_seen = 0;
+  b.run();
+  b.check_shadow();
+  b.check_untouched();
+  if (!b.top->bus_error_o) b.fail("bus error not held after failing job traffic");
+
+  // the next job clears it
+  b.job_active = false;
+  b.step();
+  b.job_active = true;
+  b.step();
+  b.step();
+  if (b.top->bus_error_o) b.fail("bus error not cleared at the next job");
+  b.mem.error_pages.clear();
+}
+
+static void test_store_error(Bench &b) {
+  settle_random(b, 100);
+  b.mem.error_pages[0xE00000 >> 12] = 3;
+  b.job_queue.push_back(field_request(b, OpStore, 0xE00010, 72, false));
+  b.run();
+  if (!b.top->bus_error_o) b.fail("DECERR on a store did not set the bus error");
+  b.mem.error_pages.clear();
+
+  // a following job with job_active_i held high also clears it
+  b.job_ring = 1;
+  b.step();
+  b.step();
+  if (b.top->bus_error_o) b.fail("bus error not cleared when the job changed");
+  b.job_ring = 0;
+}
+
+static void test_refused(Bench &b) {
+  settle_random(b, 100);
+  b.refused_pulses = 0;
+  unsigned aw_before = b.mem.aw_count;
+  JobRequest r = field_request(b, OpStore, 0xF00000, 72, false);
+  r.secret = true;
+  b.job_queue.push_back(r);
+  b.job_queue.push_back(field_request(b, OpLoad, 0xF10000, 72, false));
+  b.run();
+  if (b.refused_pulses != 1) b.fail("store_refused_o did not pulse exactly once");
+  if (b.mem.aw_count != aw_before) b.fail("a refused store reached the bus");
+  b.check_untouched();
+}
+
+static void test_ring_busy(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 40;
+  b.mem.set.max_latency = 40;
+  b.ring_busy_seen.assign(16, 0);
+  b.fetch_queue.push_back(FetchRequest{5, 0x1000000});
+  add_completions(b, 1, 0x1100000);
+  b.cpl_queue.back().ring = 9;
+  b.job_ring = 3;
+  b.job_queue.push_back(field_request(b, OpLoad, 0x1200000, 72, false));
+  b.run();
+  b.job_ring = 0;
+  for (unsigned r = 0; r < 16; r++) {
+    bool expect = r == 5 || r == 9 || r == 3;
+    if ((b.ring_busy_seen[r] >= 40) != expect) {
+      char buf[80];
+      snprintf(buf, sizeof buf, "ring_busy_o[%u] seen for %u cycles", r, b.ring_busy_seen[r]);
+      b.fail(buf);
+    }
+  }
+}
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char **argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+
+  struct Case {
+    const char *name;
+    void (*run)(Bench &);
+  };
+  const Case cases[] = {
+      {"load_alignment", test_load_alignment},
+      {"store_alignment", test_store_alignment},
+      {"operand_kinds", test_kinds},
+      {"page_cross", test_page_cross},
+      {"mixed_traffic", test_mixed},
+      {"read_limit", test_read_limit},
+      {"write_limit", test_write_limit},
+      {"job_priority", test_priority},
+      {"error_drain", test_errors},
+      {"store_error", test_store_error},
+      {"secret_store_refused", test_refused},
+      {"ring_busy", test_ring_busy},
+  };
+
+  unsigned passed = 0, failed = 0;
+  for (const Case &c : cases) {
+    Bench b(argc, argv, seed);
+    b.reset();
+    c.run(b);
+    if (b.failures.empty()) {
+      passed++;
+      printf("PASS %s (%llu cycles)\n", c.name, (unsigned long long)b.cycle);
+    } else {
+      failed++;
+      printf("FAIL %s\n", c.name);
+      for (auto &f : b.failures) printf("  %s\n", f.c_str());
+    }
+    b.top->final();
+  }
+  printf("dma: %u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
