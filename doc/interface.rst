@@ -1217,8 +1217,12 @@ A ring is eligible when all of the following hold.
   the descriptor at CONS.
 * The global QUIESCE is clear and SCRUB_DONE is set.
 
-Fetching descriptor CONS reserves completion entry CONS, and CONS increments
-when the fetch is issued. A fetched job can therefore always complete.
+The engine keeps an internal fetch index that runs ahead of CONS. Issuing the
+fetch of a descriptor reserves its completion entry and advances the fetch
+index, and eligibility is judged on the fetch index in place of CONS in the
+two conditions above. CONS itself advances when the descriptor has arrived or
+has been discarded, so an entry that CONS has passed has been read and is free
+for software. A fetched job can always complete.
 Software must not move CPL_CONS past a record it has not seen, because the
 reservation counts on it.
 
@@ -1230,8 +1234,9 @@ engine remembers the last granted ring L and the number c of consecutive
 grants to it. At each fetch, if L is eligible and c < WEIGHT(L) + 1, L is
 granted again and c increments. Otherwise the first eligible ring in the
 order L+1, L+2, ..., 15, 0, ..., L is granted and c becomes 1. WEIGHT is read
-at the grant. After ``rst_ni``, L = 15 and c = 0, so ring 0 is searched
-first.
+at the grant. After ``rst_ni``, L = 15 and c = 0. The first grant therefore
+goes to ring 15 if it is eligible, and otherwise to the first eligible ring
+from ring 0 upwards.
 
 Prefetch
 --------

@@ -272,6 +272,7 @@ module lzp_dma_write
   assign cplw_rsp_valid_o = cpl_b_fire;
   assign cplw_rsp_o.ring  = cpl_open_ring_q;
   assign cplw_rsp_o.error = b_i.resp[1];
+  assign cplw_rsp_o.resp  = b_i.resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -69,7 +69,6 @@ module lzp_host
   localparam int unsigned NumRings        = Cfg.NumRings;
   localparam int unsigned CplDepth        = 2;
   localparam int unsigned StreakWidth     = 5;
-  localparam logic [7:0]  HaltCauseSlvErr = {6'b0, AxiRespSlvErr};
 
   typedef logic [AxilDataWidth-1:0] word_t;
 
@@ -167,7 +166,7 @@ module lzp_host
       .flush_i       (ring_flush[r]),
       .cpl_ok_i      (ring_cpl_ok[r]),
       .cpl_error_i   (ring_cpl_error[r]),
-      .cpl_cause_i   (HaltCauseSlvErr),
+      .cpl_cause_i   ({6'b0, cplw_rsp_i.resp}),
       .in_block_i    (ring_in_block[r]),
       .busy_i        (ring_busy[r]),
       .eligible_o    (ring_eligible[r]),

@@ -452,6 +452,7 @@ package lzp_pkg;
   typedef struct packed {
     ring_t                   ring;
     logic                    error;
+    logic [1:0]              resp;
   } lzp_cplw_rsp_t;
 
   // ===========================================================================

@@ -110,6 +110,7 @@ module lzp_host_tb
     fetch_rsp.desc    = fetch_rsp_desc_i;
     cplw_rsp.ring     = cplw_rsp_ring_i;
     cplw_rsp.error    = cplw_rsp_error_i;
+    cplw_rsp.resp     = cplw_rsp_error_i ? AxiRespSlvErr : AxiRespOkay;
   end
 
   for (genvar s = 0; s < 64; s++) begin : g_owner
