@@ -462,8 +462,9 @@ After reset, every register holds its reset value, every ring is disabled
 with its indices at zero, every curve entry is invalid and every key slot is
 invalid. The key store and the register file are then scrubbed to zero, and
 ``STATUS.SCRUB_DONE`` rises within 256 cycles of the release of ``rst_ni``.
-Until then every slot reads as scrubbing in ``SLOT_SCRUB``, the secure key
-port is not ready, no descriptor is fetched and a ``KEY_CMD`` write is refused
+Every slot reads as scrubbing in ``SLOT_SCRUB`` at reset, and the scrub
+clears the slots' bits in order from slot 0 as it overwrites them. Until
+SCRUB_DONE rises the secure key port is not ready, no descriptor is fetched and a ``KEY_CMD`` write is refused
 with SLVERR. Every other register access works normally from the first rising
 edge at which ``rst_ni`` is high, so an access presented in the first cycle
 after reset is taken in that cycle.

@@ -246,11 +246,21 @@ module lzp_dma_read
   logic                   result_fill;
   operand_t               load_aligned;
   operand_t               load_value;
+  logic                   running_q;
 
   assign load_head    = load_q[load_rd_q[LoadPtrWidth-1:0]];
   assign load_error_o = r_load && r_i.resp[1];
   assign result_fill  = load_complete_q && (!result_valid_o || result_take_i);
-  assign r_ready_o    = !load_complete_q;
+  assign r_ready_o    = !load_complete_q && running_q;
+
+  // no beat is taken while the block is in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
   // fields each stage does not need
   logic unused_fields;

@@ -246,10 +246,21 @@ module lzp_dma_write
     w_o.last = (w_beat_q == beats_q - 1'b1) || (split_q && w_beat_q == first_q - 1'b1);
   end
 
+  logic running_q;
+
   // a W beat of the second burst waits for that burst's AW to be presented
   assign aw_valid_o = aw_valid_q;
   assign w_valid_o  = busy_q && (w_beat_q < beats_q) && (!w_second || aw_second_q);
-  assign b_ready_o  = 1'b1;
+  assign b_ready_o  = running_q;
+
+  // no response is taken while the block is in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Write responses
