@@ -4,6 +4,7 @@
 
 module lzp_seq
   import lzp_pkg::*;
+  import lzp_seq_pkg::*;
 #(
   parameter lzp_cfg_t Cfg   = LzpCfg,
   parameter type      req_t = lzp_dp_req_t,
@@ -74,4 +75,169 @@ module lzp_seq
   input  logic                    dma_idle_i,
   output logic                    fault_zero_o
 );
+
+  // ===========================================================================
+  // Job control
+  // ===========================================================================
+
+  lzp_opcode_e entry_opcode;
+  pc_t         entry_pc;
+  logic        entry_valid;
+  logic        start;
+  pc_t         start_pc;
+  logic        stop;
+  logic        prog_end;
+  lzp_status_e prog_status;
+  logic        drained;
+  logic        key_used;
+  logic        clear;
+
+  lzp_seq_ctrl #(
+    .Cfg(Cfg)
+  ) u_ctrl (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job_valid_i      (job_valid_i),
+    .job_ready_o      (job_ready_o),
+    .job_i            (job_i),
+    .done_valid_o     (done_valid_o),
+    .done_ready_i     (done_ready_i),
+    .done_o           (done_o),
+    .idle_o           (idle_o),
+    .kill_i           (kill_i),
+    .curve_perm_i     (curve_perm_i),
+    .job_active_o     (job_active_o),
+    .job_o            (job_o),
+    .job_load_o       (job_load_o),
+    .curve_i          (curve_i),
+    .entry_opcode_o   (entry_opcode),
+    .entry_pc_i       (entry_pc),
+    .entry_valid_i    (entry_valid),
+    .start_o          (start),
+    .start_pc_o       (start_pc),
+    .stop_o           (stop),
+    .end_i            (prog_end),
+    .end_status_i     (prog_status),
+    .drained_i        (drained),
+    .key_used_i       (key_used),
+    .clear_o          (clear),
+    .rf_scrub_o       (rf_scrub_o),
+    .rf_scrub_busy_i  (rf_scrub_busy_i),
+    .slot_lost_i      (slot_lost_i),
+    .bus_error_i      (bus_error_i),
+    .store_refused_i  (store_refused_i),
+    .entropy_timeout_i(entropy_timeout_i),
+    .dma_idle_i       (dma_idle_i),
+    .fault_zero_o     (fault_zero_o)
+  );
+
+  // ===========================================================================
+  // Microcode
+  // ===========================================================================
+
+  pc_t         rom_addr;
+  lzp_uinstr_t rom_data;
+
+  lzp_seq_rom u_rom (
+    .addr_i       (rom_addr),
+    .data_o       (rom_data),
+    .opcode_i     (entry_opcode),
+    .field_i      (curve_i.field),
+    .entry_o      (entry_pc),
+    .entry_valid_o(entry_valid)
+  );
+
+  // ===========================================================================
+  // Scalar registers
+  // ===========================================================================
+
+  logic       swap;
+  logic [1:0] scalar_bit;
+  logic       scalar_step;
+  logic       scalar_load;
+  logic       scalar_load_sel;
+  operand_t   scalar_load_data;
+
+  lzp_seq_scalar #(
+    .Cfg(Cfg)
+  ) u_scalar (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (clear),
+    .length_i     (curve_i.ladder_len),
+    .blind_valid_i(scalar_valid_i),
+    .blind_i      (scalar_i),
+    .load_i       (scalar_load),
+    .load_sel_i   (scalar_load_sel),
+    .load_data_i  (scalar_load_data),
+    .step_i       (scalar_step),
+    .swap_o       (swap),
+    .bit_o        (scalar_bit)
+  );
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  lzp_seq_issue #(
+    .Cfg  (Cfg),
+    .req_t(req_t),
+    .rsp_t(rsp_t)
+  ) u_issue (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .start_i           (start),
+    .entry_i           (start_pc),
+    .stop_i            (stop),
+    .end_o             (prog_end),
+    .end_status_o      (prog_status),
+    .drained_o         (drained),
+    .key_used_o        (key_used),
+    .quiet_o           (quiet_o),
+    .job_i             (job_o),
+    .curve_i           (curve_i),
+    .rom_addr_o        (rom_addr),
+    .rom_data_i        (rom_data),
+    .swap_i            (swap),
+    .scalar_bit_i      (scalar_bit),
+    .scalar_step_o     (scalar_step),
+    .scalar_load_o     (scalar_load),
+    .scalar_load_sel_o (scalar_load_sel),
+    .scalar_load_data_o(scalar_load_data),
+    .scalar_valid_i    (scalar_valid_i),
+    .rf_rd0_addr_o     (rf_rd0_addr_o),
+    .rf_rd1_addr_o     (rf_rd1_addr_o),
+    .rf_rd0_data_i     (rf_rd0_data_i),
+    .rf_rd1_data_i     (rf_rd1_data_i),
+    .rf_rd0_secret_i   (rf_rd0_secret_i),
+    .rf_rd1_secret_i   (rf_rd1_secret_i),
+    .rf_wr_en_o        (rf_wr_en_o),
+    .rf_wr_addr_o      (rf_wr_addr_o),
+    .rf_wr_data_o      (rf_wr_data_o),
+    .rf_wr_secret_o    (rf_wr_secret_o),
+    .dp_req_o          (dp_req_o),
+    .dp_valid_o        (dp_valid_o),
+    .dp_ready_i        (dp_ready_i),
+    .dp_rsp_valid_i    (dp_rsp_valid_i),
+    .dp_rsp_ready_o    (dp_rsp_ready_o),
+    .dp_rsp_i          (dp_rsp_i),
+    .lat_g2_mul_i      (lat_g2_mul_i),
+    .lat_g2_sqr_i      (lat_g2_sqr_i),
+    .lat_gp_p_i        (lat_gp_p_i),
+    .lat_gp_n_i        (lat_gp_n_i)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_no_dispatch_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !job_active_o |-> dp_valid_o == '0 && !rf_wr_en_o);
+  a_done_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_ready_i |=> !done_valid_o);
+  a_quiet_in_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet_o |-> job_active_o);
+`endif
+
 endmodule

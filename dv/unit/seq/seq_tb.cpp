@@ -1,0 +1,957 @@
+// =============================================================================
+// seq_tb.cpp : sequencer programs against OpenSSL, with unit models
+// =============================================================================
+
+#include <openssl/ec.h>
+#include <openssl/obj_mac.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "Vseq_tb_top.h"
+#include "seq_models.h"
+#include "verilated.h"
+
+// =============================================================================
+// Constants
+// =============================================================================
+
+enum Opcode { kCurveLoad = 1, kKeygen, kValidate, kEcdh, kSign, kVerify, kPointMul, kX25519 };
+
+enum Status {
+  kOk = 0, kVerifyFail, kDescError, kBusError, kBadOpcode, kBadCurve, kKeyError,
+  kPointInvalid, kPointInfinity, kFault, kCurveError, kEntropyError, kAborted,
+  kKeyZeroized, kScalarRange
+};
+
+static const char* status_name(int s) {
+  static const char* n[] = {"OK", "VERIFY_FAIL", "DESC_ERROR", "BUS_ERROR", "BAD_OPCODE",
+                            "BAD_CURVE", "KEY_ERROR", "POINT_INVALID", "POINT_INFINITY",
+                            "FAULT", "CURVE_ERROR", "ENTROPY_ERROR", "ABORTED",
+                            "KEY_ZEROIZED", "SCALAR_RANGE"};
+  return s >= 0 && s < 15 ? n[s] : "?";
+}
+
+static const uint64_t kCurveBlock = 0x10000;
+static const uint64_t kIn0 = 0x20000;
+static const uint64_t kIn1 = 0x21000;
+static const uint64_t kOut0 = 0x30000;
+static const uint64_t kMaxCycles = 400000;
+
+#ifdef SEQ_RTL
+static const bool kRtl = true;
+#else
+static const bool kRtl = false;
+#endif
+#ifdef SEQ_RTL_CTAB
+static const bool kRtlCtab = true;
+#else
+static const bool kRtlCtab = false;
+#endif
+
+// units replaced by RTL in the SEQ_RTL and SEQ_RTL_CTAB builds
+static bool is_rtl(int k) {
+  if (k == kCtab) return kRtlCtab;
+  return kRtl && (k == kGf2 || k == kGfp || k == kAlu || k == kInv || k == kRand || k == kKeys);
+}
+
+static int g_pass = 0;
+static int g_fail = 0;
+
+static void check(bool ok, const std::string& what) {
+  if (ok) {
+    g_pass++;
+  } else {
+    g_fail++;
+  }
+  printf("%s: %s\n", ok ? "PASS" : "FAIL", what.c_str());
+  fflush(stdout);
+}
+
+// =============================================================================
+// Harness
+// =============================================================================
+
+struct JobResult {
+  int status = -1;
+  uint32_t cycles = 0;
+  std::vector<std::string> trace;
+  std::vector<uint64_t> mulcx_at;
+  bool fault_zero = false;
+  bool quiet_seen = false;
+};
+
+class Harness {
+ public:
+  Harness() {
+    top_ = new Vseq_tb_top;
+    units_[kGf2] = make_gf2mul(env_);
+    units_[kGfp] = make_gfpmul(env_);
+    units_[kAlu] = make_alu(env_);
+    units_[kInv] = make_inv(env_);
+    units_[kRand] = make_rand(env_);
+    units_[kDma] = make_dma(env_, &dma_idle_, &bus_error_, &refused_);
+    units_[kKeys] = make_keys(env_);
+    units_[kCtab] = make_ctab(env_);
+    top_->curve_perm_i = 0x0001;
+    top_->done_ready_i = 1;
+    top_->job_valid_i = 0;
+    top_->hkey_valid_i = 0;
+    top_->rst_ni = 0;
+    for (int i = 0; i < 4; i++) step();
+    top_->rst_ni = 1;
+    for (int i = 0; i < 40; i++) step();
+    for (int i = 0; i < 2000 && !top_->ks_scrub_done_o; i++) step();
+    if (debug_) printf("keystore scrub done %d at cycle %llu\n", top_->ks_scrub_done_o, (unsigned long long)env_.cycle);
+  }
+
+  // key into a slot, by the host window when the keystore is RTL
+  bool host_key(int slot, int ring, const Bn& d) {
+    if (!is_rtl(kKeys)) {
+      env_.slots[slot].valid = true;
+      env_.slots[slot].owner = ring;
+      env_.slots[slot].data = d;
+      return true;
+    }
+    uint32_t w[18];
+    bn_to_words(d, w, 18);
+    for (int i = 0; i < 18; i++) top_->hkey_data_i[i] = w[i];
+    top_->hkey_slot_i = slot;
+    top_->hkey_ring_i = ring;
+    top_->hkey_valid_i = 1;
+    bool ok = false;
+    for (int i = 0; i < 1000; i++) {
+      top_->clk_i = 0;
+      top_->eval();
+      bool taken = top_->hkey_ready_o;
+      step();
+      if (taken) break;
+    }
+    top_->hkey_valid_i = 0;
+    if (debug_) printf("key window: slot %d state %d\n", slot, top_->dbg_slot_state_o);
+    for (int i = 0; i < 1000; i++) {
+      top_->clk_i = 0;
+      top_->eval();
+      bool done = top_->hkey_done_o;
+      ok = top_->hkey_ok_o;
+      step();
+      if (done) break;
+    }
+    return ok;
+  }
+  ~Harness() {
+    top_->final();
+    delete top_;
+  }
+
+  Env& env() { return env_; }
+
+  // curve-table entries, from the model or from the RTL's arrays
+  bool entry_valid(int entry) {
+    if (!is_rtl(kCtab)) return env_.entries[entry].valid;
+    return (top_->ct_valid_o >> entry) & 1;
+  }
+  Bn entry_value(int entry, int index) {
+    if (!is_rtl(kCtab)) return env_.entries[entry].val[index];
+    top_->ct_peek_addr_i = entry * 16 + index;
+    top_->eval();
+    return words_to_bn(top_->ct_peek_data_o.data(), 18);
+  }
+  int entry_ladder_len(int entry) {
+    if (!is_rtl(kCtab)) return env_.entries[entry].ladder_len;
+    top_->ct_peek_addr_i = entry * 16;
+    top_->eval();
+    return top_->ct_ladder_len_o;
+  }
+
+  // words for the next draws; a word already held on the entropy port must
+  // stay there, so it stands in for the first forced word
+  void force_words(const std::vector<uint64_t>& words) {
+    for (size_t i = have_word_ ? 1 : 0; i < words.size(); i++) env_.forced_words.push_back(words[i]);
+  }
+  void set_perm(uint16_t p) { top_->curve_perm_i = p; }
+
+  enum Inject { kNone, kKill, kSlotLost, kRefused, kTimeout };
+
+  JobResult run(const Desc& d, int kill_after = -1, Inject what = kKill) {
+    JobResult res;
+    env_.job = d;
+    uint8_t b[64] = {0};
+    b[0] = d.opcode;
+    b[1] = d.curve;
+    b[2] = d.flags;
+    b[3] = d.key_slot;
+    for (int p = 0; p < 6; p++)
+      for (int i = 0; i < 8; i++) b[8 + 8 * p + i] = (d.ptr[p] >> (8 * i)) & 0xff;
+    for (int w = 0; w < 16; w++)
+      top_->job_desc_i[w] = b[4 * w] | (b[4 * w + 1] << 8) | (b[4 * w + 2] << 16) |
+                            ((uint32_t)b[4 * w + 3] << 24);
+    top_->job_ring_i = d.ring;
+    top_->job_index_i = d.index;
+    top_->job_valid_i = 1;
+    result_ = &res;
+    started_ = false;
+    finished_ = false;
+    kill_after_ = kill_after;
+    inject_ = what;
+    uint64_t limit = env_.cycle + kMaxCycles;
+    while (!finished_ && env_.cycle < limit) step();
+    if (!finished_) {
+      printf("timeout: job opcode %d did not finish\n", d.opcode);
+      for (int i = 0; i < 8; i++) step();
+    }
+    top_->job_valid_i = 0;
+    result_ = nullptr;
+    for (int i = 0; i < 4; i++) step();
+    return res;
+  }
+
+ private:
+  void drive() {
+    uint8_t valid = 0, ready = 0, wen = 0, secret = 0;
+    uint64_t dst = 0;
+    uint32_t flags = 0;
+    for (int k = 0; k < kNumUnits; k++) {
+      if (units_[k]->ready()) ready |= 1 << k;
+      const Rsp* r = units_[k]->rsp();
+      uint32_t w[18] = {0};
+      if (r) {
+        valid |= 1 << k;
+        if (r->wen) wen |= 1 << k;
+        if (r->secret) secret |= 1 << k;
+        dst |= (uint64_t)(r->dst & 31) << (5 * k);
+        flags |= (uint32_t)(r->flags & 15) << (4 * k);
+        bn_to_words(r->data, w, 18);
+      }
+      for (int i = 0; i < 18; i++) top_->rsp_data_i[18 * k + i] = w[i];
+    }
+    top_->dp_ready_i = ready;
+    top_->rsp_valid_i = valid;
+    top_->rsp_wen_i = wen;
+    top_->rsp_secret_i = secret;
+    top_->rsp_dst_i = dst;
+    top_->rsp_flags_i = flags;
+
+    const Rsp* rr = units_[kRand]->rsp();
+    bool sv = rr && rr->scalar && rr->ready_at == env_.cycle;
+    top_->scalar_valid_i = sv;
+    top_->scalar_sel_i = sv ? rr->scalar_sel : 0;
+    uint32_t sw[20] = {0};
+    if (sv) bn_to_words(rr->scalar_value, sw, 20);
+    for (int i = 0; i < 20; i++) top_->scalar_value_i[i] = sw[i];
+
+    const CurveParams& c = env_.curve();
+    top_->cv_valid_i = c.valid;
+    top_->cv_field_i = c.field;
+    top_->cv_m_i = c.m;
+    top_->cv_k1_i = c.k1;
+    top_->cv_k2_i = c.k2;
+    top_->cv_k3_i = c.k3;
+    top_->cv_pentanomial_i = c.penta;
+    top_->cv_folds_i = c.folds;
+    top_->cv_p_bits_i = c.p_bits;
+    top_->cv_n_bits_i = c.n_bits;
+    top_->cv_p_words_i = c.p_words;
+    top_->cv_n_words_i = c.n_words;
+    top_->cv_cofactor_i = c.cofactor;
+    top_->cv_p_n0inv_i = c.p_n0inv;
+    top_->cv_n_n0inv_i = c.n_n0inv;
+    top_->cv_candidates_i = c.candidates;
+    top_->cv_field_candidates_i = c.field_candidates;
+    top_->cv_ladder_len_i = c.ladder_len;
+    top_->cv_field_bytes_i = c.field_bytes;
+    top_->cv_scalar_bytes_i = c.scalar_bytes;
+
+    int chunks = c.m <= 192 ? 1 : c.m <= 384 ? 2 : 3;
+    env_.lat_g2_mul = 4 + chunks * chunks;
+    env_.lat_g2_sqr = 2;
+    top_->lat_g2_mul_i = env_.lat_g2_mul;
+    top_->lat_g2_sqr_i = env_.lat_g2_sqr;
+    top_->lat_gp_p_i = env_.lat_gp(1);
+    top_->lat_gp_n_i = env_.lat_gp(2);
+
+    // a word once presented stays until taken, even when the source stops
+    if (is_rtl(kRand) && !have_word_ && !env_.starve) {
+      word_ = env_.next_word();
+      have_word_ = true;
+    }
+    top_->ent_valid_i = have_word_;
+    top_->ent_timeout_i = env_.ent_timeout;
+    top_->ent_data_i = word_;
+    top_->corrupt_arm_i = kRtl && result_ && started_ && env_.corrupt_after != ~0ull &&
+                          env_.cycle == start_cycle_ + env_.corrupt_after;
+
+    top_->dma_idle_i = dma_idle_;
+    top_->bus_error_i = bus_error_;
+    top_->store_refused_i = refused_;
+    top_->slot_lost_i = 0;
+    top_->entropy_timeout_i = !is_rtl(kRand) && env_.cycle == env_.timeout_at;
+    top_->kill_i = 0;
+    if (result_ && started_ && kill_after_ >= 0 &&
+        env_.cycle == start_cycle_ + (uint64_t)kill_after_) {
+      if (inject_ == kKill) top_->kill_i = 1u << env_.job.ring;
+      if (inject_ == kSlotLost) top_->slot_lost_i = 1;
+      if (inject_ == kRefused) top_->store_refused_i = 1;
+      if (inject_ == kTimeout) top_->entropy_timeout_i = 1;
+    }
+  }
+
+  void step() {
+    drive();
+    top_->clk_i = 0;
+    top_->eval();
+
+    uint8_t valid = top_->dp_valid_o;
+    uint8_t grant = top_->rsp_ready_o;
+    Req q;
+    q.op = top_->req_op_o;
+    q.ctx = top_->req_ctx_o;
+    q.dst = top_->req_dst_o;
+    q.acc = top_->req_acc_o;
+    q.csel = top_->req_csel_o;
+    q.swap = top_->req_swap_o;
+    q.imm = top_->req_imm_o;
+    q.a_secret = top_->req_a_secret_o;
+    q.b_secret = top_->req_b_secret_o;
+    q.a = words_to_bn(top_->req_a_o.data(), 18);
+    q.b = words_to_bn(top_->req_b_o.data(), 18);
+    bool accepted = top_->job_valid_i && top_->job_ready_o;
+    bool done = top_->done_valid_o && top_->done_ready_i;
+    bool ready[kNumUnits];
+    for (int k = 0; k < kNumUnits; k++) ready[k] = (top_->dp_ready_o >> k) & 1;
+    bool ent_taken = top_->ent_ready_o;
+
+    if (result_ && started_ && debug_) {
+      printf("%6llu pc %3d fl %x dv %02x", (unsigned long long)(env_.cycle - start_cycle_),
+             top_->dbg_pc_o, top_->dbg_flags_o, valid);
+      if (valid) printf(" op %d dst %d a %s b %s", q.op, q.dst, q.a.hex().c_str(), q.b.hex().c_str());
+      if (top_->rf_wr_en_o) printf(" W r%d", top_->rf_wr_addr_o);
+      printf("\n");
+    }
+    if (result_ && started_) {
+      uint64_t t = env_.cycle - start_cycle_;
+      for (int k = 0; k < kNumUnits; k++) {
+        if ((valid >> k & 1) && (ready[k] || k == kAlu)) {
+          char s[64];
+          snprintf(s, sizeof s, "%llu d%d.%d", (unsigned long long)t, k, q.op);
+          result_->trace.push_back(s);
+          if (k == kGf2 && q.op == 4) result_->mulcx_at.push_back(t);
+        }
+      }
+      if (top_->rf_wr_en_o) {
+        char s[64];
+        snprintf(s, sizeof s, "%llu w%d", (unsigned long long)t, top_->rf_wr_addr_o);
+        result_->trace.push_back(s);
+      }
+      if (top_->fault_zero_o) result_->fault_zero = true;
+      if (top_->quiet_o) result_->quiet_seen = true;
+    }
+    if (done && result_ && started_) {
+      result_->status = top_->done_status_o;
+      result_->cycles = top_->done_cycles_o;
+      finished_ = true;
+    }
+
+    top_->clk_i = 1;
+    top_->eval();
+
+    for (int k = 0; k < kNumUnits; k++) {
+      if (is_rtl(k)) continue;
+      if ((valid >> k & 1) && (ready[k] || k == kAlu)) units_[k]->accept(q);
+      if (grant >> k & 1) units_[k]->pop();
+    }
+    if (ent_taken) have_word_ = false;
+    if (kRtl && top_->corrupt_arm_i) env_.corrupt_after = ~0ull;
+    if (accepted && result_) {
+      started_ = true;
+      start_cycle_ = env_.cycle;
+      env_.job_start = env_.cycle;
+      top_->job_valid_i = 0;
+      if (env_.job.opcode == kCurveLoad) env_.staging = CurveParams();
+      bus_error_ = false;
+    }
+    env_.cycle++;
+    for (int k = 0; k < kNumUnits; k++) units_[k]->tick();
+    env_.job_active = top_->job_active_o;
+    env_.job_load = top_->job_load_o;
+    if (is_rtl(kCtab)) {
+      env_.use_live = true;
+      env_.live.field_bytes = top_->ct_field_bytes_o;
+      env_.live.scalar_bytes = top_->ct_scalar_bytes_o;
+    }
+  }
+
+  Vseq_tb_top* top_;
+  Env env_;
+  std::unique_ptr<Unit> units_[kNumUnits];
+  bool dma_idle_ = true;
+  bool bus_error_ = false;
+  bool refused_ = false;
+  JobResult* result_ = nullptr;
+  bool started_ = false;
+  bool finished_ = false;
+  uint64_t start_cycle_ = 0;
+  int kill_after_ = -1;
+  Inject inject_ = kNone;
+  uint64_t word_ = 0;
+  bool have_word_ = false;
+  bool debug_ = getenv("SEQ_DEBUG") != nullptr;
+};
+
+// =============================================================================
+// OpenSSL reference curves
+// =============================================================================
+
+struct RefCurve {
+  const char* name;
+  EC_GROUP* g;
+  Bn poly, a, b, gx, gy, n, h;
+  int m, k1, k2, k3;
+};
+
+static BN_CTX* ctx() {
+  static BN_CTX* c = BN_CTX_new();
+  return c;
+}
+
+static RefCurve ref_curve(int nid, const char* name) {
+  RefCurve r;
+  r.name = name;
+  r.g = EC_GROUP_new_by_curve_name(nid);
+  EC_GROUP_get_curve(r.g, r.poly.get(), r.a.get(), r.b.get(), ctx());
+  EC_POINT_get_affine_coordinates(r.g, EC_GROUP_get0_generator(r.g), r.gx.get(), r.gy.get(),
+                                  ctx());
+  EC_GROUP_get_order(r.g, r.n.get(), ctx());
+  EC_GROUP_get_cofactor(r.g, r.h.get(), ctx());
+  int arr[6] = {0, 0, 0, 0, 0, 0};
+  BN_GF2m_poly2arr(r.poly.get(), arr, 6);
+  bool penta = arr[2] != 0;
+  r.m = arr[0];
+  r.k1 = arr[1];
+  r.k2 = penta ? arr[2] : 0;
+  r.k3 = penta ? arr[3] : 0;
+  return r;
+}
+
+static void put_le(Env& env, uint64_t addr, const Bn& v, int len) {
+  std::vector<uint8_t> b(len);
+  bn_to_le(v, b.data(), len);
+  for (int i = 0; i < len; i++) env.mem[addr + i] = b[i];
+}
+
+static Bn get_le(Env& env, uint64_t addr, int len) {
+  std::vector<uint8_t> b(len);
+  for (int i = 0; i < len; i++) b[i] = env.mem.count(addr + i) ? env.mem[addr + i] : 0;
+  return le_to_bn(b.data(), len);
+}
+
+static void write_block(Env& env, uint64_t base, const RefCurve& c, const Bn* override_b = nullptr,
+                        const Bn* override_gy = nullptr) {
+  uint8_t h[16] = {0};
+  h[0] = 0;
+  h[1] = (uint8_t)BN_get_word(c.h.get());
+  h[2] = c.m & 0xff;
+  h[3] = c.m >> 8;
+  h[4] = c.k1 & 0xff;
+  h[5] = c.k1 >> 8;
+  h[6] = c.k2 & 0xff;
+  h[7] = c.k2 >> 8;
+  h[8] = c.k3 & 0xff;
+  h[9] = c.k3 >> 8;
+  for (int i = 0; i < 16; i++) env.mem[base + i] = h[i];
+  const Bn* vals[6] = {&c.poly, &c.a, override_b ? override_b : &c.b, &c.gx,
+                       override_gy ? override_gy : &c.gy, &c.n};
+  for (int i = 0; i < 6; i++) put_le(env, base + 16 + 72 * i, *vals[i], 72);
+}
+
+static Bn rand_below(const Bn& n, uint64_t seed) {
+  Bn r;
+  srand((unsigned)seed);
+  do {
+    BN_rand_range(r.get(), n.get());
+  } while (r.zero());
+  return r;
+}
+
+static bool ref_mul(const RefCurve& c, const Bn& k, const Bn& px, const Bn& py, Bn* qx, Bn* qy) {
+  EC_POINT* p = EC_POINT_new(c.g);
+  EC_POINT* q = EC_POINT_new(c.g);
+  EC_POINT_set_affine_coordinates(c.g, p, px.get(), py.get(), ctx());
+  EC_POINT_mul(c.g, q, nullptr, p, k.get(), ctx());
+  bool inf = EC_POINT_is_at_infinity(c.g, q);
+  if (!inf) EC_POINT_get_affine_coordinates(c.g, q, qx->get(), qy->get(), ctx());
+  EC_POINT_free(p);
+  EC_POINT_free(q);
+  return !inf;
+}
+
+static void point_of(const RefCurve& c, const Bn& t, Bn* x, Bn* y) {
+  ref_mul(c, t, c.gx, c.gy, x, y);
+}
+
+static int mode_interval(const std::vector<uint64_t>& at) {
+  std::map<uint64_t, int> hist;
+  for (size_t i = 1; i < at.size(); i++) hist[at[i] - at[i - 1]]++;
+  int best = 0, count = 0;
+  for (auto& kv : hist)
+    if (kv.second > count) {
+      count = kv.second;
+      best = (int)kv.first;
+    }
+  return best;
+}
+
+// =============================================================================
+// Test steps
+// =============================================================================
+
+static Desc desc(int opcode, int curve, int ring = 0, int flags = 0, int slot = 0) {
+  static int index = 0;
+  Desc d;
+  d.opcode = opcode;
+  d.curve = curve;
+  d.ring = ring;
+  d.flags = flags;
+  d.key_slot = slot;
+  d.index = index++;
+  d.ptr[0] = kIn0;
+  d.ptr[1] = kIn1;
+  d.ptr[4] = kOut0;
+  return d;
+}
+
+static JobResult curve_load(Harness& h, int entry, int ring = 0) {
+  Desc d = desc(kCurveLoad, entry, ring);
+  d.ptr[0] = kCurveBlock;
+  return h.run(d);
+}
+
+static void load_point(Harness& h, const RefCurve& c, const Bn& x, const Bn& y) {
+  int f = (c.m + 7) / 8;
+  put_le(h.env(), kIn0, x, f);
+  put_le(h.env(), kIn0 + f, y, f);
+}
+
+static void clear_out(Harness& h, int len) {
+  for (int i = 0; i < len; i++) h.env().mem[kOut0 + i] = 0xa5;
+}
+
+static JobResult point_mul(Harness& h, const RefCurve& c, int entry, const Bn& k, const Bn& px,
+                           const Bn& py) {
+  int s = (c.n.bits() + 7) / 8;
+  load_point(h, c, px, py);
+  put_le(h.env(), kIn1, k, s);
+  clear_out(h, 2 * ((c.m + 7) / 8));
+  return h.run(desc(kPointMul, entry));
+}
+
+static bool out_point(Harness& h, const RefCurve& c, const Bn& qx, const Bn& qy) {
+  int f = (c.m + 7) / 8;
+  return get_le(h.env(), kOut0, f) == qx && get_le(h.env(), kOut0 + f, f) == qy;
+}
+
+static void set_slot(Harness& h, int slot, int ring, const Bn& d) {
+  if (!h.host_key(slot, ring, d)) printf("  key window commit to slot %d refused\n", slot);
+}
+
+static JobResult ecdh(Harness& h, const RefCurve& c, int entry, int slot, bool cofactor,
+                      const Bn& qx, const Bn& qy) {
+  load_point(h, c, qx, qy);
+  clear_out(h, 2 * ((c.m + 7) / 8));
+  return h.run(desc(kEcdh, entry, 0, cofactor ? 1 : 0, slot));
+}
+
+static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_step) {
+  std::string n = c.name;
+  int f = (c.m + 7) / 8;
+  Env& env = h.env();
+
+  // curve load
+  write_block(env, kCurveBlock, c);
+  JobResult r = curve_load(h, entry);
+  check(r.status == kOk, n + " CURVE_LOAD status " + status_name(r.status) + ", " +
+                             std::to_string(r.cycles) + " cycles");
+  Bn hn, sq, r2, one;
+  BN_mul(hn.get(), c.n.get(), c.h.get(), ctx());
+  BN_GF2m_mod_sqr(sq.get(), h.entry_value(entry, 9).get(), c.poly.get(), ctx());
+  int words = (c.n.bits() + 63) / 64;
+  BN_set_word(one.get(), 1);
+  BN_lshift(one.get(), one.get(), 64 * words);
+  BN_mod(one.get(), one.get(), c.n.get(), ctx());
+  BN_mod_sqr(r2.get(), one.get(), c.n.get(), ctx());
+  check(h.entry_valid(entry) && h.entry_value(entry, 6) == hn && sq == c.b &&
+            h.entry_value(entry, 11) == one && h.entry_value(entry, 8) == r2 &&
+            h.entry_ladder_len(entry) == hn.bits() + 64,
+        n + " entry constants h*n, sqrt(b), R mod n, R^2 mod n, ladder length");
+
+  // point multiplication, several scalars, one trace
+  Bn px, py;
+  point_of(c, rand_below(c.n, 7), &px, &py);
+  std::vector<std::string> trace0;
+  uint32_t cycles0 = 0;
+  bool same = true, all_ok = true;
+  for (int i = 0; i < 4; i++) {
+    Bn k = rand_below(c.n, 100 + i);
+    Bn qx, qy;
+    ref_mul(c, k, px, py, &qx, &qy);
+    r = point_mul(h, c, entry, k, px, py);
+    bool ok = r.status == kOk && out_point(h, c, qx, qy);
+    all_ok &= ok;
+    if (!ok) printf("  scalar %d: status %s\n", i, status_name(r.status));
+    if (i == 0) {
+      trace0 = r.trace;
+      cycles0 = r.cycles;
+      printf("  %s POINT_MUL: %u cycles from job accept to done, ladder step period %d cycles\n",
+             c.name, r.cycles, mode_interval(r.mulcx_at));
+      if (report_step) {
+        check(mode_interval(r.mulcx_at) <= 13,
+              n + " ladder step period " + std::to_string(mode_interval(r.mulcx_at)) +
+                  " cycles (limit 13, aim 12)");
+        check(r.cycles <= 4000, n + " POINT_MUL " + std::to_string(r.cycles) +
+                                    " sequencer cycles (target 4,000 at the ports)");
+      }
+      check(r.quiet_seen, n + " quiet window raised during the ladder");
+    } else {
+      same &= r.trace == trace0 && r.cycles == cycles0;
+    }
+  }
+  check(all_ok, n + " POINT_MUL matches OpenSSL for 4 random scalars");
+  check(same, n + " POINT_MUL dispatch and write trace identical for 4 scalars");
+
+  // special scalars
+  Bn nm1, qx, qy;
+  BN_sub(nm1.get(), c.n.get(), BN_value_one());
+  ref_mul(c, nm1, px, py, &qx, &qy);
+  r = point_mul(h, c, entry, nm1, px, py);
+  check(r.status == kOk && out_point(h, c, qx, qy), n + " POINT_MUL k = n-1 gives -P");
+  r = point_mul(h, c, entry, Bn(1), px, py);
+  check(r.status == kOk && out_point(h, c, px, py), n + " POINT_MUL k = 1 gives P");
+  r = point_mul(h, c, entry, Bn(0), px, py);
+  check(r.status == kPointInfinity, n + " POINT_MUL k = 0 gives POINT_INFINITY, got " +
+                                        std::string(status_name(r.status)));
+  r = point_mul(h, c, entry, c.n, px, py);
+  check(r.status == kScalarRange, n + " POINT_MUL k = n gives SCALAR_RANGE, got " +
+                                      std::string(status_name(r.status)));
+
+  // invalid inputs
+  Bn bad_y = bn_xor(py, Bn(1));
+  r = point_mul(h, c, entry, Bn(5), px, bad_y);
+  check(r.status == kPointInvalid, n + " POINT_MUL point off the curve gives POINT_INVALID");
+  Bn big;
+  BN_set_bit(big.get(), c.m);
+  r = point_mul(h, c, entry, Bn(5), bn_xor(px, big), py);
+  check(r.status == kPointInvalid, n + " POINT_MUL x >= 2^m gives POINT_INVALID");
+  Bn sqb = h.entry_value(entry, 9);
+  r = point_mul(h, c, entry, Bn(5), Bn(0), sqb);
+  check(r.status == kPointInvalid, n + " POINT_MUL x = 0 gives POINT_INVALID");
+
+  // VALIDATE
+  load_point(h, c, px, py);
+  r = h.run(desc(kValidate, entry));
+  check(r.status == kOk, n + " VALIDATE of a subgroup point gives OK, got " +
+                             std::string(status_name(r.status)));
+  load_point(h, c, px, bad_y);
+  r = h.run(desc(kValidate, entry, 0, 1));
+  check(r.status == kPointInvalid, n + " VALIDATE of a point off the curve gives POINT_INVALID");
+  Bn tx, ty;
+  {
+    EC_POINT* p = EC_POINT_new(c.g);
+    EC_POINT* t = EC_POINT_new(c.g);
+    EC_POINT_set_affine_coordinates(c.g, p, px.get(), py.get(), ctx());
+    EC_POINT_set_affine_coordinates(c.g, t, Bn(0).get(), sqb.get(), ctx());
+    EC_POINT_add(c.g, p, p, t, ctx());
+    EC_POINT_get_affine_coordinates(c.g, p, tx.get(), ty.get(), ctx());
+    load_point(h, c, tx, ty);
+    r = h.run(desc(kValidate, entry));
+    check(r.status == kPointInvalid,
+          n + " VALIDATE of P plus the 2-torsion point gives POINT_INVALID, got " +
+              std::string(status_name(r.status)));
+    EC_POINT_free(p);
+    EC_POINT_free(t);
+  }
+
+  // ECDH, plain and cofactor
+  Bn qpx, qpy;
+  point_of(c, rand_below(c.n, 55), &qpx, &qpy);
+  std::vector<std::string> etrace[2];
+  for (int cof = 0; cof < 2; cof++) {
+    bool ok = true, tsame = true;
+    for (int i = 0; i < 3; i++) {
+      Bn d = rand_below(c.n, 200 + 10 * cof + i), k = d, sx, sy;
+      if (cof) BN_mul(k.get(), d.get(), c.h.get(), ctx());
+      ref_mul(c, k, qpx, qpy, &sx, &sy);
+      set_slot(h, 3, 0, d);
+      r = ecdh(h, c, entry, 3, cof, qpx, qpy);
+      bool one_ok = r.status == kOk && get_le(env, kOut0, f) == sx;
+      if (!one_ok) printf("  ecdh %d/%d: status %s\n", cof, i, status_name(r.status));
+      ok &= one_ok;
+      if (i == 0) etrace[cof] = r.trace;
+      else tsame &= r.trace == etrace[cof];
+      if (i == 0)
+        printf("  %s ECDH %s: %u cycles\n", c.name, cof ? "cofactor" : "plain", r.cycles);
+    }
+    std::string mode = cof ? "cofactor" : "plain";
+    check(ok, n + " ECDH " + mode + " matches OpenSSL for 3 keys");
+    check(tsame, n + " ECDH " + mode + " trace identical for 3 keys");
+  }
+
+  // peer point outside the subgroup
+  {
+    Bn d = rand_below(c.n, 400), k, sx2, sy2;
+    BN_mul(k.get(), d.get(), c.h.get(), ctx());
+    ref_mul(c, k, tx, ty, &sx2, &sy2);
+    set_slot(h, 3, 0, d);
+    r = ecdh(h, c, entry, 3, false, tx, ty);
+    check(r.status == kPointInvalid, n + " plain ECDH with a peer outside the subgroup gives POINT_INVALID");
+    r = ecdh(h, c, entry, 3, true, tx, ty);
+    check(r.status == kOk && get_le(env, kOut0, f) == sx2,
+          n + " cofactor ECDH with a peer outside the subgroup matches OpenSSL");
+  }
+
+  // key errors
+  set_slot(h, 4, 2, Bn(7));
+  r = ecdh(h, c, entry, 4, false, qpx, qpy);
+  check(r.status == kKeyError, n + " ECDH with a slot of another ring gives KEY_ERROR");
+  set_slot(h, 5, 0, c.n);
+  r = ecdh(h, c, entry, 5, false, qpx, qpy);
+  check(r.status == kKeyError, n + " ECDH with key >= n gives KEY_ERROR");
+
+  // early-end events on ECDH, which uses a key slot
+  Bn d0 = rand_below(c.n, 300), k0 = d0, sx, sy;
+  set_slot(h, 3, 0, d0);
+  BN_mul(k0.get(), d0.get(), c.h.get(), ctx());
+  ref_mul(c, k0, qpx, qpy, &sx, &sy);
+  JobResult base = ecdh(h, c, entry, 3, true, qpx, qpy);
+  load_point(h, c, qpx, qpy);
+  r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kSlotLost);
+  check(r.status == kKeyZeroized, n + " slot zeroized in the ladder gives KEY_ZEROIZED, got " +
+                                      std::string(status_name(r.status)));
+  set_slot(h, 3, 0, d0);
+  r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kRefused);
+  check(r.status == kFault && r.fault_zero,
+        n + " refused store gives FAULT with the slot zeroized, got " +
+            std::string(status_name(r.status)));
+  set_slot(h, 3, 0, d0);
+  r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kTimeout);
+  check(r.status == kEntropyError, n + " entropy timeout gives ENTROPY_ERROR, got " +
+                                       std::string(status_name(r.status)));
+  set_slot(h, 3, 0, d0);
+  env.corrupt_after = base.cycles - 100;
+  clear_out(h, f);
+  r = h.run(desc(kEcdh, entry, 0, 1, 3));
+  env.corrupt_after = ~0ull;
+  bool zero_out = true;
+  for (int i = 0; i < f; i++) zero_out &= env.mem[kOut0 + i] == 0xa5;
+  check(r.status == kFault && r.fault_zero && zero_out,
+        n + " failed release check gives FAULT, no output and the slot zeroized, got " +
+            std::string(status_name(r.status)));
+  set_slot(h, 3, 0, d0);
+  env.mem_error[kIn0 & ~0xfffull] = true;
+  r = h.run(desc(kEcdh, entry, 0, 1, 3));
+  env.mem_error.clear();
+  check(r.status == kBusError, n + " load error gives BUS_ERROR, got " +
+                                   std::string(status_name(r.status)));
+
+  // entropy source stops, then recovers
+  env.starve = true;
+  env.ent_timeout = 400;
+  set_slot(h, 3, 0, d0);
+  r = ecdh(h, c, entry, 3, true, qpx, qpy);
+  env.starve = false;
+  env.ent_timeout = 0x100000;
+  check(r.status == kEntropyError, n + " starved entropy source gives ENTROPY_ERROR, got " +
+                                       std::string(status_name(r.status)));
+  r = ecdh(h, c, entry, 3, true, qpx, qpy);
+  check(r.status == kOk && get_le(env, kOut0, f) == sx,
+        n + " ECDH after an entropy timeout matches OpenSSL");
+
+  // a zero field candidate is redrawn
+  set_slot(h, 3, 0, d0);
+  std::vector<uint64_t> forced(1 + (c.m + 63) / 64, 0);
+  forced[0] = 0x1234;
+  h.force_words(forced);
+  r = ecdh(h, c, entry, 3, true, qpx, qpy);
+  check(r.status == kOk && get_le(env, kOut0, f) == sx && r.cycles > base.cycles,
+        n + " zero RN_FIELD candidate is redrawn and the result still matches");
+
+  // abort in the ladder
+  Desc d = desc(kPointMul, entry);
+  put_le(env, kIn1, Bn(12345), (c.n.bits() + 7) / 8);
+  load_point(h, c, px, py);
+  r = h.run(d, 1000);
+  check(r.status == kAborted, n + " ring abort in the ladder gives ABORTED, got " +
+                                  std::string(status_name(r.status)));
+}
+
+// =============================================================================
+// Prime and Montgomery curve loads
+// =============================================================================
+
+struct PrimeCurve {
+  const char* name;
+  int field, h;
+  Bn p, a, b, gx, gy, n;
+};
+
+static void write_prime_block(Env& env, uint64_t base, const PrimeCurve& c, bool bad_gy) {
+  for (int i = 0; i < 16; i++) env.mem[base + i] = 0;
+  env.mem[base + 0] = c.field;
+  env.mem[base + 1] = c.h;
+  Bn gy = bad_gy ? bn_xor(c.gy, Bn(4)) : c.gy;
+  const Bn* vals[6] = {&c.p, &c.a, &c.b, &c.gx, &gy, &c.n};
+  for (int i = 0; i < 6; i++) put_le(env, base + 16 + 72 * i, *vals[i], 72);
+}
+
+static Bn mont_r(const Bn& m, bool squared) {
+  Bn r(1);
+  BN_lshift(r.get(), r.get(), 64 * ((m.bits() + 63) / 64));
+  BN_mod(r.get(), r.get(), m.get(), ctx());
+  if (squared) BN_mod_sqr(r.get(), r.get(), m.get(), ctx());
+  return r;
+}
+
+static void test_prime_load(Harness& h, const PrimeCurve& c, int entry) {
+  Env& env = h.env();
+  std::string n = c.name;
+  write_prime_block(env, kCurveBlock, c, false);
+  JobResult r = curve_load(h, entry);
+  check(r.status == kOk, n + " CURVE_LOAD status " + status_name(r.status) + ", " +
+                             std::to_string(r.cycles) + " cycles");
+  Bn hn(c.n);
+  BN_mul_word(hn.get(), c.h);
+  check(h.entry_valid(entry) && h.entry_value(entry, 6) == hn &&
+            h.entry_value(entry, 10) == mont_r(c.p, false) &&
+            h.entry_value(entry, 7) == mont_r(c.p, true) &&
+            h.entry_value(entry, 11) == mont_r(c.n, false) &&
+            h.entry_value(entry, 8) == mont_r(c.n, true),
+        n + " entry constants h*n, R and R^2 mod p and mod n");
+  write_prime_block(env, kCurveBlock, c, true);
+  r = curve_load(h, entry + 1);
+  check(r.status == kCurveError && !h.entry_valid(entry + 1),
+        n + " CURVE_LOAD with G off the curve gives CURVE_ERROR");
+}
+
+// =============================================================================
+// Main
+// =============================================================================
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Harness h;
+  Env& env = h.env();
+
+  RefCurve k163 = ref_curve(NID_sect163k1, "sect163k1");
+  RefCurve k283 = ref_curve(NID_sect283k1, "sect283k1");
+
+  test_curve(h, k163, 0, true);
+  test_curve(h, k283, 1, false);
+
+  // order-4 point on sect283k1 (x = 1, y = 0)
+  {
+    JobResult r = point_mul(h, k283, 1, Bn(3), Bn(1), Bn(0));
+    check(r.status == kPointInvalid, "sect283k1 POINT_MUL with an order-4 point gives POINT_INVALID");
+    r = h.run(desc(kValidate, 1));
+    check(r.status == kPointInvalid, "sect283k1 VALIDATE of an order-4 point gives POINT_INVALID");
+  }
+
+  // curve-load refusals leave entries alone
+  {
+    write_block(env, kCurveBlock, k163);
+    h.set_perm(0x0001);
+    Desc d = desc(kCurveLoad, 2, 1);
+    d.ptr[0] = kCurveBlock;
+    JobResult r = h.run(d);
+    check(r.status == kCurveError && !h.entry_valid(2),
+          "CURVE_LOAD from a ring without permission gives CURVE_ERROR");
+
+    Bn bad_gy = bn_xor(k163.gy, Bn(2));
+    write_block(env, kCurveBlock, k163, nullptr, &bad_gy);
+    Bn before = h.entry_value(0, 4);
+    r = curve_load(h, 0);
+    check(r.status == kCurveError && h.entry_valid(0) && h.entry_value(0, 4) == before,
+          "CURVE_LOAD with G off the curve gives CURVE_ERROR and keeps the valid entry");
+    write_block(env, kCurveBlock, k163);
+    curve_load(h, 0);
+
+    Bn big_b(k163.b);
+    BN_set_bit(big_b.get(), 170);
+    write_block(env, kCurveBlock, k163, &big_b);
+    r = curve_load(h, 3);
+    check(r.status == kCurveError && !h.entry_valid(3),
+          "CURVE_LOAD with b >= 2^m gives CURVE_ERROR");
+
+    write_block(env, kCurveBlock, k163);
+    env.mem[kCurveBlock + 1] = 3;
+    r = curve_load(h, 3);
+    check(r.status == kCurveError, "CURVE_LOAD with cofactor 3 gives CURVE_ERROR");
+  }
+
+  // prime Weierstrass and Montgomery loads
+  {
+    PrimeCurve p256;
+    p256.name = "P-256";
+    p256.field = 1;
+    p256.h = 1;
+    EC_GROUP* g = EC_GROUP_new_by_curve_name(NID_X9_62_prime256v1);
+    EC_GROUP_get_curve(g, p256.p.get(), p256.a.get(), p256.b.get(), ctx());
+    EC_POINT_get_affine_coordinates(g, EC_GROUP_get0_generator(g), p256.gx.get(),
+                                    p256.gy.get(), ctx());
+    EC_GROUP_get_order(g, p256.n.get(), ctx());
+    EC_GROUP_free(g);
+    test_prime_load(h, p256, 8);
+
+    PrimeCurve c25519;
+    c25519.name = "curve25519";
+    c25519.field = 2;
+    c25519.h = 8;
+    c25519.p = Bn::from_hex("7FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFED");
+    c25519.a = Bn(486662);
+    c25519.b = Bn(1);
+    c25519.gx = Bn(9);
+    c25519.gy = Bn::from_hex("20AE19A1B8A086B4E01EDD2C7748D14C923D4D7E6D7C61B229E9C5A27ECED3D9");
+    c25519.n = Bn::from_hex("1000000000000000000000000000000014DEF9DEA2F79CD65812631A5CF5D3ED");
+    test_prime_load(h, c25519, 10);
+  }
+
+  // variable-latency responses with random extra delay
+  {
+    env.jitter = 9;
+    bool ok = true;
+    Bn px, py, qx, qy, sx, sy;
+    point_of(k163, rand_below(k163.n, 501), &px, &py);
+    for (int i = 0; i < 3; i++) {
+      Bn k = rand_below(k163.n, 510 + i);
+      ref_mul(k163, k, px, py, &qx, &qy);
+      JobResult r = point_mul(h, k163, 0, k, px, py);
+      ok &= r.status == kOk && out_point(h, k163, qx, qy);
+      Bn d = rand_below(k163.n, 520 + i);
+      ref_mul(k163, d, px, py, &sx, &sy);
+      set_slot(h, 6, 0, d);
+      r = ecdh(h, k163, 0, 6, false, px, py);
+      ok &= r.status == kOk && get_le(env, kOut0, (k163.m + 7) / 8) == sx;
+    }
+    env.jitter = 0;
+    check(ok, "sect163k1 POINT_MUL and ECDH match OpenSSL with jittered unit responses");
+  }
+
+  // admission
+  {
+    JobResult r = h.run(desc(kSign, 0));
+    check(r.status == kBadOpcode, "SIGN, not built this round, gives BAD_OPCODE");
+    r = h.run(desc(0x33, 0));
+    check(r.status == kBadOpcode, "unknown opcode gives BAD_OPCODE");
+    r = h.run(desc(kPointMul, 7));
+    check(r.status == kBadCurve, "POINT_MUL on an empty entry gives BAD_CURVE");
+    r = h.run(desc(kPointMul, 40));
+    check(r.status == kBadCurve, "curve index beyond the table gives BAD_CURVE");
+  }
+
+  printf("%s: %d passed, %d failed\n", kRtlCtab ? "seq-ctab" : kRtl ? "seq-rtl" : "seq", g_pass,
+         g_fail);
+  return g_fail == 0 ? 0 : 1;
+}

@@ -1,0 +1,285 @@
+// =============================================================================
+// lzp_seq_ctrl.sv : job acceptance, status, drain and scrub
+// =============================================================================
+
+module lzp_seq_ctrl
+  import lzp_pkg::*;
+  import lzp_seq_pkg::*;
+#(
+  parameter lzp_cfg_t Cfg = LzpCfg
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+
+  // jobs from the host unit
+  input  logic                    job_valid_i,
+  output logic                    job_ready_o,
+  input  lzp_job_t                job_i,
+  output logic                    done_valid_o,
+  input  logic                    done_ready_i,
+  output lzp_done_t               done_o,
+  output logic                    idle_o,
+
+  input  logic [Cfg.NumRings-1:0] kill_i,
+  input  logic [Cfg.NumRings-1:0] curve_perm_i,
+
+  // running job
+  output logic                    job_active_o,
+  output lzp_job_t                job_o,
+  output logic                    job_load_o,
+  // admission reads the valid bit only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  lzp_curve_t              curve_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // program entry from the ROM
+  output lzp_opcode_e             entry_opcode_o,
+  input  pc_t                     entry_pc_i,
+  input  logic                    entry_valid_i,
+
+  // issue stage
+  output logic                    start_o,
+  output pc_t                     start_pc_o,
+  output logic                    stop_o,
+  input  logic                    end_i,
+  input  lzp_status_e             end_status_i,
+  input  logic                    drained_i,
+  input  logic                    key_used_i,
+  output logic                    clear_o,
+
+  // register file scrub
+  output logic                    rf_scrub_o,
+  input  logic                    rf_scrub_busy_i,
+
+  // events that end a job early
+  input  logic                    slot_lost_i,
+  input  logic                    bus_error_i,
+  input  logic                    store_refused_i,
+  input  logic                    entropy_timeout_i,
+  input  logic                    dma_idle_i,
+  output logic                    fault_zero_o
+);
+
+  localparam int unsigned SettleCycles = 3;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCheck,
+    StRun,
+    StDrain,
+    StScrubReq,
+    StScrubWait,
+    StDone
+  } state_e;
+
+  state_e      state_q;
+  state_e      state_d;
+  lzp_job_t    job_q;
+  lzp_status_e status_q;
+  logic        event_q;
+  cycles_t     cycles_q;
+  logic [1:0]  settle_q;
+  logic        key_used_q;
+
+  // ===========================================================================
+  // Early-end events
+  // ===========================================================================
+
+  logic        killed;
+  logic        event_now;
+  lzp_status_e event_status;
+  logic        in_job;
+  logic        watch_bus;
+  logic        slot_in_use;
+
+  // Bus error and entropy timeout are levels that their units clear only at
+  // the next job or request, so only their rising edges count.
+  logic bus_error_q;
+  logic timeout_q;
+  logic bus_error_rise;
+  logic timeout_rise;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_error_q <= 1'b0;
+      timeout_q   <= 1'b0;
+    end else begin
+      bus_error_q <= bus_error_i;
+      timeout_q   <= entropy_timeout_i;
+    end
+  end
+
+  assign bus_error_rise = bus_error_i && !bus_error_q;
+  assign timeout_rise   = entropy_timeout_i && !timeout_q;
+  assign killed         = kill_i[job_q.ring];
+  assign in_job      = state_q inside {StCheck, StRun, StDrain};
+  assign watch_bus   = state_q inside {StRun, StDrain};
+  assign slot_in_use = key_used_i || (job_q.desc.opcode == OP_KEYGEN);
+
+  always_comb begin
+    event_now    = 1'b1;
+    event_status = ST_ABORTED;
+    if (killed) begin
+      event_status = ST_ABORTED;
+    end else if (watch_bus && slot_lost_i && slot_in_use) begin
+      event_status = ST_KEY_ZEROIZED;
+    end else if (watch_bus && bus_error_rise) begin
+      event_status = ST_BUS_ERROR;
+    end else if (watch_bus && store_refused_i) begin
+      event_status = ST_FAULT;
+    end else if (watch_bus && timeout_rise) begin
+      event_status = ST_ENTROPY_ERROR;
+    end else begin
+      event_now = 1'b0;
+    end
+    if (!in_job || event_q) event_now = 1'b0;
+  end
+
+  // ===========================================================================
+  // Admission checks
+  // ===========================================================================
+
+  logic        curve_in_range;
+  logic        is_load;
+  lzp_status_e check_status;
+  logic        check_ok;
+
+  assign is_load        = (job_q.desc.opcode == OP_CURVE_LOAD);
+  assign curve_in_range = (32'(job_q.desc.curve) < Cfg.NumCurves);
+
+  always_comb begin
+    check_ok     = 1'b0;
+    check_status = ST_OK;
+    if (!(job_q.desc.opcode inside {[OP_CURVE_LOAD : OP_X25519]})) begin
+      check_status = ST_BAD_OPCODE;
+    end else if (!curve_in_range) begin
+      check_status = ST_BAD_CURVE;
+    end else if (is_load && !curve_perm_i[job_q.ring]) begin
+      check_status = ST_CURVE_ERROR;
+    end else if (!is_load && !curve_i.valid) begin
+      check_status = ST_BAD_CURVE;
+    end else if (!entry_valid_i) begin
+      check_status = ST_BAD_OPCODE;
+    end else begin
+      check_ok = 1'b1;
+    end
+  end
+
+  assign entry_opcode_o = lzp_opcode_e'(job_q.desc.opcode);
+
+  // ===========================================================================
+  // State machine
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      StIdle: begin
+        if (job_valid_i && job_ready_o) state_d = StCheck;
+      end
+      StCheck: begin
+        if (event_now) begin
+          state_d = StDrain;
+        end else if (settle_q == '0) begin
+          state_d = check_ok ? StRun : StDrain;
+        end
+      end
+      StRun: begin
+        if (event_now || end_i) state_d = StDrain;
+      end
+      StDrain: begin
+        if (drained_i && dma_idle_i) state_d = StScrubReq;
+      end
+      StScrubReq: state_d = StScrubWait;
+      StScrubWait: begin
+        if (!rf_scrub_busy_i) state_d = StDone;
+      end
+      StDone: begin
+        if (done_ready_i) state_d = StIdle;
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= StIdle;
+      job_q      <= '0;
+      status_q   <= ST_OK;
+      event_q    <= 1'b0;
+      cycles_q   <= '0;
+      settle_q   <= '0;
+      key_used_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      if (state_q != StIdle && state_q != StDone) cycles_q <= cycles_q + 1'b1;
+
+      if (state_q == StIdle && job_valid_i && job_ready_o) begin
+        job_q      <= job_i;
+        status_q   <= ST_OK;
+        event_q    <= 1'b0;
+        cycles_q   <= '0;
+        settle_q   <= 2'(SettleCycles - 1);
+        key_used_q <= 1'b0;
+      end
+
+      if (state_q == StCheck && settle_q != '0) settle_q <= settle_q - 1'b1;
+      if (state_q == StCheck && settle_q == '0 && !check_ok && !event_now) begin
+        status_q <= check_status;
+      end
+
+      if (state_q == StRun && end_i && !event_now && !event_q) status_q <= end_status_i;
+
+      if (event_now) begin
+        status_q <= event_status;
+        event_q  <= 1'b1;
+      end
+
+      if (key_used_i) key_used_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign job_ready_o  = (state_q == StIdle) && !rf_scrub_busy_i;
+  assign idle_o       = (state_q == StIdle);
+  assign job_active_o = (state_q != StIdle);
+  assign job_o        = job_q;
+  assign job_load_o   = job_active_o && is_load;
+
+  assign start_o    = (state_q == StCheck) && settle_q == '0 && check_ok && !event_now;
+  assign start_pc_o = entry_pc_i;
+  assign stop_o     = event_now || (state_q inside {StDrain, StScrubReq, StScrubWait, StDone});
+  assign clear_o    = (state_q == StScrubReq);
+  assign rf_scrub_o = (state_q == StScrubReq);
+
+  // the keystore zeroizes the job's slot on this pulse
+  assign fault_zero_o = (state_q == StScrubReq) && status_q == ST_FAULT && key_used_q;
+
+  assign done_valid_o   = (state_q == StDone);
+  assign done_o.ring    = job_q.ring;
+  assign done_o.index   = job_q.index;
+  assign done_o.status  = status_q;
+  assign done_o.cycles  = cycles_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_accept_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i && job_ready_o |-> state_q == StIdle && !rf_scrub_busy_i);
+  a_done_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o));
+  a_no_start_outside_check: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_o |-> state_q == StCheck);
+  a_scrub_before_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StScrubReq |=> rf_scrub_busy_i);
+  a_drained_before_scrub: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rf_scrub_o |-> drained_i && dma_idle_i);
+`endif
+
+endmodule
