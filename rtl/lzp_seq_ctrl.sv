@@ -144,7 +144,10 @@ module lzp_seq_ctrl
   lzp_status_e check_status;
   logic        check_ok;
 
+  logic        is_x25519;
+
   assign is_load        = (job_q.desc.opcode == OP_CURVE_LOAD);
+  assign is_x25519      = (job_q.desc.opcode == OP_X25519);
   assign curve_in_range = (32'(job_q.desc.curve) < Cfg.NumCurves);
 
   always_comb begin
@@ -157,6 +160,8 @@ module lzp_seq_ctrl
     end else if (is_load && !curve_perm_i[job_q.ring]) begin
       check_status = ST_CURVE_ERROR;
     end else if (!is_load && !curve_i.valid) begin
+      check_status = ST_BAD_CURVE;
+    end else if (!is_load && (is_x25519 != (curve_i.field == FIELD_MONT))) begin
       check_status = ST_BAD_CURVE;
     end else if (!entry_valid_i) begin
       check_status = ST_BAD_OPCODE;
