@@ -36,7 +36,8 @@ module lzp_rand
   output logic                 timeout_o
 );
 
-  localparam int unsigned ScalarWords = ScalarWidth / WordWidth;
+  localparam int unsigned ChunkWidth  = 32;
+  localparam int unsigned AddChunks   = ScalarWidth / ChunkWidth;
   localparam int unsigned BlindSteps  = WordWidth;
   localparam int unsigned StepWidth   = $clog2(BlindSteps + 1);
 
@@ -242,8 +243,8 @@ module lzp_rand
   // Blinding
   // ===========================================================================
 
-  // k + r*(h*n) by 64 carry-save shift-add steps, then one 64-bit chunk of
-  // the carry-propagate add per cycle, so no add is wider than 64 bits.
+  // k + r*(h*n) by 64 carry-save shift-add steps, then one 32-bit chunk of
+  // the carry-propagate add per cycle, so no add is wider than 32 bits.
   scalar_t                 sum_q;
   scalar_t                 carry_q;
   scalar_t                 multiple_q;
@@ -252,11 +253,11 @@ module lzp_rand
   logic                    chunk_carry_q;
 
   scalar_t                 addend;
-  logic [WordWidth:0]      chunk_sum;
+  logic [ChunkWidth:0]     chunk_sum;
 
   assign addend    = multiplier_q[0] ? multiple_q : '0;
-  assign chunk_sum = {1'b0, sum_q[WordWidth-1:0]} + {1'b0, carry_q[WordWidth-1:0]}
-                   + (WordWidth + 1)'(chunk_carry_q);
+  assign chunk_sum = {1'b0, sum_q[ChunkWidth-1:0]} + {1'b0, carry_q[ChunkWidth-1:0]}
+                   + (ChunkWidth + 1)'(chunk_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,7 +268,7 @@ module lzp_rand
       chunk_carry_q <= 1'b0;
     end else if (state_q == StAdd) begin
       step_q        <= step_q + 1'b1;
-      chunk_carry_q <= chunk_sum[WordWidth];
+      chunk_carry_q <= chunk_sum[ChunkWidth];
     end else begin
       step_q        <= '0;
       chunk_carry_q <= 1'b0;
@@ -292,8 +293,8 @@ module lzp_rand
       multiple_q   <= multiple_q << 1;
       multiplier_q <= multiplier_q >> 1;
     end else if (state_q == StAdd) begin
-      sum_q   <= {chunk_sum[WordWidth-1:0], sum_q[ScalarWidth-1:WordWidth]};
-      carry_q <= carry_q >> WordWidth;
+      sum_q   <= {chunk_sum[ChunkWidth-1:0], sum_q[ScalarWidth-1:ChunkWidth]};
+      carry_q <= carry_q >> ChunkWidth;
     end
   end
 
@@ -347,7 +348,7 @@ module lzp_rand
           end
         end
         StAdd: begin
-          if (32'(step_q) == ScalarWords - 1) begin
+          if (32'(step_q) == AddChunks - 1) begin
             state_q        <= StReply;
             scalar_valid_q <= 1'b1;
           end
@@ -397,7 +398,7 @@ module lzp_rand
     state_q == StDraw |-> cand_q < count_q && word_q < words_q);
   a_blind_fixed: assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StDraw && op_q == RN_BLIND && ent_fire
-      |=> (state_q == StMul) [* BlindSteps] ##1 (state_q == StAdd) [* ScalarWords]
+      |=> (state_q == StMul) [* BlindSteps] ##1 (state_q == StAdd) [* AddChunks]
           ##1 scalar_valid_o);
   a_error_zero: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.flags[FlagError] |-> rsp_o.data == '0);

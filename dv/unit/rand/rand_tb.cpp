@@ -466,7 +466,7 @@ int main(int argc, char **argv) {
       ok &= this_ok;
     }
     std::printf("  word accept cycle to scalar_valid: %d cycles\n", latency);
-    return ok && latency == 75;
+    return ok && latency == 85;
   });
 
   run("RN_BLIND at the 640-bit limit", [&] {
