@@ -52,7 +52,7 @@ CONTROL_WORDS = re.compile(
 
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|"
                   r"input|output|assert|assume|cover|property|endproperty)|"
-                  r"\$error|\$fatal|\$display|assert|disable iff")
+                  r"\$error|\$fatal|\$display|assert|disable iff|rst_ni")
 
 
 def unit_of(path):
