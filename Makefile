@@ -15,6 +15,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab
 

@@ -1305,7 +1305,10 @@ Abort
 
 Writing CTRL.ABORT = 1 starts an abort unless the ring is already aborting,
 resetting or halted, in which case the write is ignored. The abort takes a
-snapshot of PROD in the edge of the write and sets ABORTING. Then:
+snapshot of PROD in the edge of the write and sets ABORTING. If software has
+moved PROD back behind a descriptor whose fetch was already issued, the
+snapshot is the index after that descriptor instead, so that every issued
+fetch still completes. Then:
 
 1. The ring's running job stops at its next instruction boundary. Its
    outstanding transactions receive their responses, and its record is
@@ -1315,8 +1318,8 @@ snapshot of PROD in the edge of the write and sets ABORTING. Then:
    when it arrives, are discarded.
 3. Once no job of the ring is running, held or being fetched, the flush
    writes an ABORTED record with cycle count 0 for every index from the
-   oldest not completed up to the snapshot minus one, in ring order. A record is written only into a
-   free completion entry (``index - CPL_CONS < 2^SIZE``), so the flush waits
+   oldest not completed up to the snapshot minus one, in ring order. A
+   record is written only into a free completion entry (``index - CPL_CONS < 2^SIZE``), so the flush waits
    for software to consume records. CONS advances over each flushed index
    that was never fetched.
 4. When the flush has reached the snapshot and every transaction of the ring

@@ -63,6 +63,7 @@ module lzp_host_ring
   ring_index_t                 cpl_prod_q;
   ring_index_t                 cpl_cons_q;
   ring_index_t                 snapshot_q;
+  ring_index_t                 abort_end;
   logic                        enable_q;
   logic                        aborting_q;
   logic                        resetting_q;
@@ -137,6 +138,10 @@ module lzp_host_ring
 
   // Abort and reset end only when no job of the ring is inside the block and
   // every AXI transaction of the ring has its response.
+  // A doorbell moved back behind a fetch in flight must not strand that
+  // fetch, so the flush runs at least up to the fetch index.
+  assign abort_end  = (ring_index_t'(prod_q - issued_q) < ring_index_t'(cons_q - issued_q)) ?
+                      cons_q : prod_q;
   assign abort_done = aborting_q && !in_block_i && !busy_i && (issued_q == snapshot_q);
   assign reset_done = resetting_q && !in_block_i && !busy_i;
 
@@ -187,7 +192,7 @@ module lzp_host_ring
 
       if (start_abort) begin
         aborting_q <= 1'b1;
-        snapshot_q <= prod_q;
+        snapshot_q <= abort_end;
       end else if (abort_done) begin
         aborting_q <= 1'b0;
         enable_q   <= 1'b0;

@@ -1,0 +1,98 @@
+// =============================================================================
+// host_sva.sv : ring order and register read checker bound into lzp_host
+// =============================================================================
+
+module lzp_host_sva
+  import lzp_pkg::*;
+#(
+  parameter lzp_cfg_t Cfg = LzpCfg
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+
+  input  logic [AxilAddrWidth-1:0] ar_addr,
+  input  logic                    ar_valid,
+  input  logic                    ar_ready,
+  input  logic                    r_valid,
+  input  logic [AxilDataWidth-1:0] r_data,
+
+  input  logic                    cplw_valid_o,
+  input  logic                    cplw_ready_i,
+  input  lzp_cplw_req_t           cplw_req_o,
+
+  input  logic [Cfg.NumRings-1:0] ring_reset_done
+);
+
+  localparam int unsigned NumRings = Cfg.NumRings;
+  localparam int unsigned KeyWords = OperandWidth / AxilDataWidth;
+
+  // ===========================================================================
+  // Completion order
+  // ===========================================================================
+
+  // Index of the next record write of each ring, back to zero at the end of
+  // a ring reset.
+  ring_index_t expect_q [NumRings];
+  logic        cplw_take;
+
+  assign cplw_take = cplw_valid_o && cplw_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NumRings; r++) begin
+        expect_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NumRings; r++) begin
+        if (ring_reset_done[r]) begin
+          expect_q[r] <= '0;
+        end else if (cplw_take && cplw_req_o.ring == ring_t'(r)) begin
+          expect_q[r] <= cplw_req_o.record.index + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write-only registers
+  // ===========================================================================
+
+  logic [AxilAddrWidth-1:0] ar_word;
+  logic                     ar_write_only;
+  logic                     read_wo_q;
+
+  assign ar_word       = {ar_addr[AxilAddrWidth-1:2], 2'b00};
+  assign ar_write_only = (ar_word >= RegKeyData && ar_word < RegKeyData + AxilAddrWidth'(4 * KeyWords))
+                       || ar_word == RegKeyCmd || ar_word == RegZeroize;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wo_q <= 1'b0;
+    end else if (ar_valid && ar_ready) begin
+      read_wo_q <= ar_write_only;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  record_in_ring_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cplw_take |-> cplw_req_o.record.index == expect_q[cplw_req_o.ring]);
+  write_only_reads_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid && read_wo_q |-> r_data == '0);
+
+endmodule
+
+// The register port types are type parameters, so the fields the checker
+// needs are connected one by one.
+bind lzp_host lzp_host_sva #(
+  .Cfg (Cfg)
+) u_host_sva (
+  .ar_addr  (axil_req_i.ar_addr),
+  .ar_valid (axil_req_i.ar_valid),
+  .ar_ready (axil_rsp_o.ar_ready),
+  .r_valid  (axil_rsp_o.r_valid),
+  .r_data   (axil_rsp_o.r_data),
+  .*
+);

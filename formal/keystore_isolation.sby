@@ -1,0 +1,21 @@
+# =============================================================================
+# keystore_isolation.sby : key slot isolation, 2 rings and 4 slots
+# =============================================================================
+
+[options]
+mode    prove
+depth   6
+timeout 540
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS lzp_pkg.sv lzp_ram_1rw.sv lzp_keystore.sv keystore_fv.sv --top keystore_fv
+prep -top keystore_fv
+
+[files]
+../rtl/lzp_pkg.sv
+../rtl/lzp_ram_1rw.sv
+../rtl/lzp_keystore.sv
+keystore_fv.sv
