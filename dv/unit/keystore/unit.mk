@@ -7,6 +7,8 @@ KS_BUILD := $(BUILD)/keystore
 KS_SPLIT := --output-split 3000 --output-split-cfuncs 300
 KS_RTL   := rtl/lzp_pkg.sv rtl/lzp_ram_1rw.sv rtl/lzp_keystore.sv \
             dv/unit/keystore/ks_tb_top.sv
+# isolation checker, the simulation form of the key-isolation proof
+KS_RTL   += formal/keystore_sva.sv
 
 .PHONY: test-keystore
 UNIT_TESTS += test-keystore
