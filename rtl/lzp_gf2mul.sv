@@ -138,6 +138,7 @@ module lzp_gf2mul
   logic                 fire;
   logic                 fire_mul;
   logic                 fire_now;
+  logic                 fire_reduce;
   logic                 pass_valid_q;
   logic                 pass_last;
   logic [SlotDepth-1:0] slots_q;
@@ -146,23 +147,26 @@ module lzp_gf2mul
   assign is_sqr  = req_i.op == G2_SQR;
   assign is_setc = req_i.op == G2_SETC;
 
-  // Ready depends on the operation class and the issue history, never on
-  // req_valid_i or operand data. A multiply needs the core and the reducer
-  // slots of its rounds; every other operation needs only the reducer slots.
+  // Ready depends on the operation class, req_i.acc and the issue history,
+  // never on req_valid_i or operand data. A multiply needs the core, and the
+  // reducer slots of its rounds unless it accumulates, because an acc = 1
+  // product stays in the accumulator and is never reduced on its own. Every
+  // other operation needs only the reducer slots.
   assign core_free   = !pass_valid_q || pass_last;
-  assign req_ready_o = is_mul ? core_free && !(|(slots_q & shape_q.mul_slots))
+  assign req_ready_o = is_mul ? core_free && (req_i.acc || !(|(slots_q & shape_q.mul_slots)))
                               : !(|(slots_q & shape_q.sqr_slots));
 
-  assign fire     = req_valid_i && req_ready_o;
-  assign fire_mul = fire && is_mul;
-  assign fire_now = fire && !is_mul;
+  assign fire        = req_valid_i && req_ready_o;
+  assign fire_mul    = fire && is_mul;
+  assign fire_now    = fire && !is_mul;
+  assign fire_reduce = fire_mul && !req_i.acc;
 
   // Bit d of slots_q marks the first fold stage as taken d cycles from now.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_q <= '0;
     end else begin
-      slots_q <= (slots_q | (fire_mul ? shape_q.mul_slots : '0)
+      slots_q <= (slots_q | (fire_reduce ? shape_q.mul_slots : '0)
                           | (fire_now ? shape_q.sqr_slots : '0)) >> 1;
     end
   end
@@ -287,7 +291,8 @@ module lzp_gf2mul
   // ===========================================================================
 
   // sum_q collects the passes of one product. After a product issued with
-  // acc = 1 it keeps the unreduced sum (hold_q) for the next multiply.
+  // acc = 1 it keeps the unreduced sum (hold_q) for the next multiply, and
+  // that product neither enters the reducer nor gives a response.
   wide_t sum_q;
   logic  hold_q;
   wide_t placed;
@@ -376,7 +381,7 @@ module lzp_gf2mul
 
   // Exactly one source per cycle, guaranteed by the slot reservation.
   assign from_loop   = loop_q;
-  assign from_core   = core_valid && tag_core_q.last;
+  assign from_core   = core_valid && tag_core_q.last && !tag_core_q.acc;
   assign fold1_valid = from_loop || from_core || fire_now;
 
   always_comb begin
@@ -388,7 +393,7 @@ module lzp_gf2mul
       fold1_in              = total;
       fold1_tag.rounds_left = shape_q.last_round;
       fold1_tag.dst         = tag_core_q.dst;
-      fold1_tag.wen         = !tag_core_q.acc;
+      fold1_tag.wen         = 1'b1;
       fold1_tag.error       = 1'b0;
     end else begin
       fold1_in              = spread;
@@ -489,15 +494,22 @@ module lzp_gf2mul
 
   logic [ExpectDepth-1:0] expect_q;
   int unsigned            hold_age_q;
+  logic                   acc_open_q;
 
+  // expected responses and the open accumulator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expect_q   <= '0;
       hold_age_q <= 0;
+      acc_open_q <= 1'b0;
     end else begin
       expect_q   <= (expect_q >> 1)
-                  | (fire ? ExpectDepth'(1) << ((is_mul ? lat_mul_o : lat_sqr_o) - 1) : '0);
+                  | (fire_reduce ? ExpectDepth'(1) << (lat_mul_o - 1) : '0)
+                  | (fire_now ? ExpectDepth'(1) << (lat_sqr_o - 1) : '0);
       hold_age_q <= (hold_q && !fire_mul) ? hold_age_q + 1 : 0;
+      if (fire_mul) begin
+        acc_open_q <= req_i.acc;
+      end
     end
   end
 
@@ -505,6 +517,10 @@ module lzp_gf2mul
     rsp_valid_o == expect_q[0]);
   a_one_fold_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0({from_loop, from_core, fire_now}));
+  a_acc_skips_reducer: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_valid && tag_core_q.last && tag_core_q.acc |-> !from_core ##1 hold_q);
+  a_acc_needs_core_only: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && is_mul && req_i.acc |-> req_ready_o == core_free);
   a_hold_consumed: assert property (@(posedge clk_i) disable iff (!rst_ni)
     hold_age_q < HoldLimit);
   a_acc_on_multiply: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -514,7 +530,7 @@ module lzp_gf2mul
   a_ready_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown(req_ready_o));
   a_curve_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    expect_q != '0 || pass_valid_q |-> $stable(shape_d));
+    expect_q != '0 || pass_valid_q || acc_open_q |-> $stable(shape_d));
   a_curve_settled: assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire |-> shape_q == shape_d);
   a_operand_reduced: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -308,11 +308,13 @@ class Bench {
 
   bool is_mul(int op) const { return op == kMul || op == kMulC || op == kMulCx; }
 
-  // The documented rule: a multiply needs a free core and the first fold
-  // stage at t+2+P+2r, every other operation the first fold stage at t+2r.
+  // The ready rule: a multiply needs a free core and, unless it accumulates,
+  // the first fold stage at t+2+P+2r. Every other operation needs the first
+  // fold stage at t+2r.
   bool model_ready(const Request &req) const {
     int first = is_mul(req.op) ? 2 + poly_.passes() : 0;
     if (is_mul(req.op) && cycle_ < core_free_at_) return false;
+    if (is_mul(req.op) && req.acc) return true;
     for (int r = 0; r < poly_.rounds(); r++)
       if (slots_.count(cycle_ + first + 2 * r)) return false;
     return true;
@@ -320,7 +322,9 @@ class Bench {
 
   void accept(const Request &req) {
     int first = is_mul(req.op) ? 2 + poly_.passes() : 0;
-    for (int r = 0; r < poly_.rounds(); r++) slots_.insert(cycle_ + first + 2 * r);
+    if (!(is_mul(req.op) && req.acc)) {
+      for (int r = 0; r < poly_.rounds(); r++) slots_.insert(cycle_ + first + 2 * r);
+    }
     if (is_mul(req.op)) core_free_at_ = cycle_ + poly_.passes();
 
     Expect e{};
@@ -332,11 +336,13 @@ class Bench {
       Value sum = field_->mul(req.a, other);
       if (req.op == kMulCx) sum = xor_value(sum, req.b);
       if (hold_valid_) sum = xor_value(sum, hold_);
-      e.data = sum;
-      e.wen = !req.acc;
-      e.what = req.acc ? "acc product" : "product";
       hold_valid_ = req.acc;
       hold_ = sum;
+      // an accumulating product stays in the unit and has no response
+      if (req.acc) return;
+      e.data = sum;
+      e.wen = true;
+      e.what = "product";
     } else if (req.op == kSqr) {
       e.data = field_->sqr(req.a);
       e.wen = true;
@@ -520,6 +526,73 @@ void test_mac(Bench &tb) {
   tb.drain();
 }
 
+// An accumulating product takes no reducer slot, so a square issued when its
+// last pass leaves the core (t+3 for m <= 192) is taken at once.
+void test_acc_bypass(Bench &tb) {
+  const Poly &p = tb.poly();
+  const int gap = 2 + p.passes();
+  for (int trial = 0; trial < 4; trial++) {
+    tb.drain();
+    Request sqr = make(kSqr, 16, tb.interesting_element());
+    tb.issue(make(kMul, 17, tb.interesting_element(), tb.random_element(), true));
+    tb.idle(gap - 1);
+    bool taken = tb.step(&sqr);
+    tb.check(taken, "%s: square at t+%d after an acc multiply refused", p.name.c_str(), gap);
+    if (!taken) tb.issue(sqr);
+    tb.issue(make(trial % 2 ? kMulCx : kMulC, 18, tb.interesting_element(), tb.random_element(),
+                  false, trial % 2));
+  }
+
+  // squares in every cycle behind the acc multiply, then the closing one
+  for (int trial = 0; trial < 4; trial++) {
+    tb.drain();
+    int stalls = tb.issue(make(kMul, 19, tb.interesting_element(), tb.random_element(), true));
+    for (int s = 0; s < gap; s++) stalls += tb.issue(make(kSqr, 20 + s % 4, tb.random_element()));
+    stalls += tb.issue(make(kMul, 24, tb.interesting_element(), tb.random_element()));
+    if (p.m <= kChunk && p.folds() <= 2) {
+      tb.check(stalls == 0, "%s: %d stalls around an acc multiply", p.name.c_str(), stalls);
+    }
+  }
+  tb.drain();
+}
+
+// The twelve-cycle binary ladder step: issue offsets and operations, with the
+// acc product at offset 6 and the doubling's square at offset 9.
+void test_ladder_order(Bench &tb) {
+  struct Slot {
+    int offset;
+    int op;
+    bool acc;
+    int csel;
+  };
+  const Slot order[] = {
+      {0, kMul, false, 0}, {1, kSqr, false, 0},  {3, kMul, false, 0},  {4, kMulCx, false, 1},
+      {5, kSqr, false, 0}, {6, kMul, true, 0},   {7, kMulC, false, 0}, {8, kSqr, false, 0},
+      {9, kSqr, false, 0}, {11, kMul, false, 0},
+  };
+  const int period = 12;
+  const Poly &p = tb.poly();
+  tb.drain();
+  int stalls = 0;
+  for (int step = 0; step < 8; step++) {
+    size_t next = 0;
+    for (int offset = 0; offset < period; offset++) {
+      if (next < std::size(order) && order[next].offset == offset) {
+        const Slot &s = order[next++];
+        stalls += tb.issue(make(s.op, 25 + int(next) % 7, tb.interesting_element(),
+                                tb.interesting_element(), s.acc, s.csel));
+      } else {
+        tb.idle(1);
+      }
+    }
+  }
+  if (p.m <= kChunk && p.folds() <= 2) {
+    tb.check(stalls == 0, "%s: %d stalls in the twelve-cycle ladder order", p.name.c_str(),
+             stalls);
+  }
+  tb.drain();
+}
+
 void test_random(Bench &tb, int count) {
   auto &rng = tb.rng();
   int chain = 0;
@@ -658,6 +731,8 @@ int main(int argc, char **argv) {
     test_latency(tb);
     test_throughput(tb);
     test_mac(tb);
+    test_acc_bypass(tb);
+    test_ladder_order(tb);
     test_unsupported(tb);
     test_random(tb, p.m <= kChunk ? 400 : 200);
   }
@@ -673,6 +748,7 @@ int main(int argc, char **argv) {
     load_constants(tb);
     test_latency(tb);
     test_mac(tb);
+    test_acc_bypass(tb);
     test_random(tb, 100);
   }
 
