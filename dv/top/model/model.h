@@ -1,0 +1,214 @@
+// =============================================================================
+// model.h : transaction-level reference model of the engine
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "curve.h"
+
+namespace lzp {
+
+// =============================================================================
+// Interface constants
+// =============================================================================
+
+constexpr int NumRings  = 16;
+constexpr int NumSlots  = 64;
+constexpr int NumCurves = 16;
+constexpr int KeyBits   = 576;
+constexpr int KeyWords  = KeyBits / 32;
+constexpr int KeyBeats  = KeyBits / 64;
+
+enum Opcode : uint8_t {
+  OpCurveLoad = 0x01,
+  OpKeygen    = 0x02,
+  OpValidate  = 0x03,
+  OpEcdh      = 0x04,
+  OpSign      = 0x05,
+  OpVerify    = 0x06,
+  OpPointMul  = 0x07,
+  OpX25519    = 0x08,
+};
+
+enum Status : uint8_t {
+  StOk            = 0x00,
+  StVerifyFail    = 0x01,
+  StDescError     = 0x02,
+  StBusError      = 0x03,
+  StBadOpcode     = 0x04,
+  StBadCurve      = 0x05,
+  StKeyError      = 0x06,
+  StPointInvalid  = 0x07,
+  StPointInfinity = 0x08,
+  StFault         = 0x09,
+  StCurveError    = 0x0A,
+  StEntropyError  = 0x0B,
+  StAborted       = 0x0C,
+  StKeyZeroized   = 0x0D,
+  StScalarRange   = 0x0E,
+};
+
+const char* status_name(int status);
+
+// descriptor flags
+constexpr uint8_t FlagCofactor  = 1u << 0;
+constexpr uint8_t FlagInBig     = 1u << 1;
+constexpr uint8_t FlagOutBig    = 1u << 2;
+constexpr uint8_t FlagKeyInSlot = 1u << 3;
+
+// secure key port responses
+enum SkeyStatus : uint8_t { SkeyOk = 0, SkeyRefused = 1, SkeyAborted = 2 };
+
+// AXI responses
+constexpr int RespOkay   = 0;
+constexpr int RespSlvErr = 2;
+constexpr int RespDecErr = 3;
+
+// =============================================================================
+// Memory images
+// =============================================================================
+
+struct Descriptor {
+  uint8_t opcode   = 0;
+  uint8_t curve    = 0;
+  uint8_t flags    = 0;
+  uint8_t key_slot = 0;
+  std::array<uint64_t, 4> in{};
+  std::array<uint64_t, 2> out{};
+  uint64_t tag = 0;
+
+  std::vector<uint8_t> encode() const;
+};
+
+struct CompletionRecord {
+  uint16_t index  = 0;
+  uint8_t  status = 0;
+  bool     phase  = false;
+  uint8_t  spare  = 0;  // byte 3 bits [6:0]
+  uint32_t cycles = 0;
+  uint64_t upper  = 0;
+
+  static CompletionRecord decode(const uint8_t* bytes);
+};
+
+// Pure function of (seed, index), so the model and the source agree on every word.
+class EntropyStream {
+ public:
+  explicit EntropyStream(uint64_t seed = 1) : seed_(seed) {}
+  uint64_t word(uint64_t index) const;
+
+ private:
+  uint64_t seed_;
+};
+
+// =============================================================================
+// Model state
+// =============================================================================
+
+enum class SlotState { Empty, Loading, Valid, Scrubbing };
+
+struct Slot {
+  SlotState state = SlotState::Empty;
+  int owner = 0;
+  Bn key;
+};
+
+struct CurveEntry {
+  bool valid = false;
+  std::shared_ptr<Curve> curve;
+};
+
+struct RingState {
+  uint64_t desc_base = 0;
+  uint64_t cpl_base  = 0;
+  int      log2size  = 0;
+  uint16_t prod      = 0;
+  uint16_t cons      = 0;
+  uint16_t cpl_prod  = 0;
+  uint16_t cpl_cons  = 0;
+  bool     enabled   = false;
+  int      weight    = 0;
+
+  uint32_t size() const { return 1u << log2size; }
+  uint64_t desc_addr(uint16_t index) const { return desc_base + 64ull * (index % size()); }
+  uint64_t cpl_addr(uint16_t index) const { return cpl_base + 16ull * (index % size()); }
+};
+
+struct Expected {
+  uint8_t status = StOk;
+  bool status_known = true;
+  std::vector<std::pair<uint64_t, std::vector<uint8_t>>> writes;
+  std::vector<std::pair<uint64_t, uint64_t>> write_ranges;  // [begin, end)
+  int entropy_words = -1;                                   // -1: not predicted
+  Point result;
+  Bn key;  // secret the job draws (KEYGEN key, SIGN nonce)
+  std::string note;
+};
+
+using MemoryReader = std::function<std::vector<uint8_t>(uint64_t address, size_t length)>;
+
+class Model {
+ public:
+  explicit Model(uint64_t entropy_seed);
+
+  void reset();
+
+  // registers
+  bool reset_value(uint32_t address, uint32_t& value) const;
+  uint64_t slot_valid_mask() const;
+  uint64_t slot_scrub_mask() const;
+  uint32_t slot_owner_word(int word) const;
+  uint16_t curve_valid_mask() const;
+
+  // keys
+  bool key_commit(int ring, int slot, const Bn& key, bool scrub_done);
+  SkeyStatus secure_load(int ring, int slot, const Bn& key);
+  void zeroize(int slot);
+  void scrub_finished(int slot);
+
+  // jobs
+  Expected execute(int ring, const Descriptor& desc, const MemoryReader& read);
+  CompletionRecord complete(int ring, uint16_t index, uint8_t status);
+
+  // RN_DRAW from entropy_used onwards, advancing it
+  Bn draw_scalar(const Curve& curve);
+
+  uint16_t curve_perm = 0x0001;
+  std::array<Slot, NumSlots> slots;
+  std::array<CurveEntry, NumCurves> curves;
+  std::array<RingState, NumRings> rings;
+  EntropyStream entropy;
+  uint64_t entropy_used = 0;
+
+ private:
+  bool slot_readable(int ring, int slot) const;
+  bool slot_writable(int ring, int slot) const;
+  int field_draw_words(const Curve& curve);
+  Expected keygen(int ring, const Descriptor& desc);
+  Expected sign(int ring, const Descriptor& desc, const MemoryReader& read);
+  Expected verify(const Descriptor& desc, const MemoryReader& read);
+  Expected x25519(int ring, const Descriptor& desc, const MemoryReader& read);
+  Expected curve_load(int ring, const Descriptor& desc, const MemoryReader& read);
+  Expected point_mul(int ring, const Descriptor& desc, const MemoryReader& read);
+  Expected ecdh(int ring, const Descriptor& desc, const MemoryReader& read);
+  Expected validate(const Descriptor& desc, const MemoryReader& read);
+};
+
+// RFC 7748 scalar multiplication on u, scalar clamped, both 32 bytes little-endian
+std::vector<uint8_t> x25519_reference(const std::vector<uint8_t>& scalar, const std::vector<uint8_t>& u);
+
+// X25519 parameter block (field type Montgomery)
+std::vector<uint8_t> curve25519_block();
+
+// curve entry built from a CURVE_LOAD parameter block, nullptr if malformed
+std::shared_ptr<Curve> curve_from_block(const std::vector<uint8_t>& block, std::string& reason);
+
+}  // namespace lzp

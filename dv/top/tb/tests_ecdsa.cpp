@@ -1,0 +1,301 @@
+// =============================================================================
+// tests_ecdsa.cpp : key generation, signing and verification
+// =============================================================================
+
+#define OPENSSL_SUPPRESS_DEPRECATED
+
+#include <openssl/ecdsa.h>
+
+#include <cstdio>
+
+#include "helpers.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+// OpenSSL truncates the digest to bits(n) from the left, so the digest bytes
+// it gets are e shifted up by the spare bits of the S-byte field.
+bool openssl_verify(const lzp::Curve& curve, const lzp::Point& key, const Bn& digest, const Bn& r, const Bn& s) {
+  int S = curve.scalar_bytes;
+  Bn shifted;
+  BN_lshift(shifted.get(), digest.get(), 8 * S - curve.n.bits());
+  auto bytes = shifted.bytes(S, true);
+
+  EC_KEY* public_key = EC_KEY_new();
+  EC_KEY_set_group(public_key, curve.group);
+  EC_KEY_set_public_key_affine_coordinates(public_key, const_cast<BIGNUM*>(key.x.get()),
+                                           const_cast<BIGNUM*>(key.y.get()));
+  ECDSA_SIG* signature = ECDSA_SIG_new();
+  ECDSA_SIG_set0(signature, BN_dup(r.get()), BN_dup(s.get()));
+  int valid = ECDSA_do_verify(bytes.data(), S, signature, public_key);
+  ECDSA_SIG_free(signature);
+  EC_KEY_free(public_key);
+  return valid == 1;
+}
+
+lzp::Descriptor keygen(int entry, int slot, uint64_t out, uint8_t flags) {
+  lzp::Descriptor desc;
+  desc.opcode = lzp::OpKeygen;
+  desc.curve = static_cast<uint8_t>(entry);
+  desc.key_slot = static_cast<uint8_t>(slot);
+  desc.flags = flags;
+  desc.out[0] = out;
+  return desc;
+}
+
+lzp::Descriptor sign(int entry, int slot, uint64_t digest, uint64_t out, uint8_t flags) {
+  lzp::Descriptor desc;
+  desc.opcode = lzp::OpSign;
+  desc.curve = static_cast<uint8_t>(entry);
+  desc.key_slot = static_cast<uint8_t>(slot);
+  desc.flags = flags;
+  desc.in[0] = digest;
+  desc.out[0] = out;
+  return desc;
+}
+
+lzp::Descriptor verify(int entry, uint64_t key, uint64_t digest, uint64_t signature, uint8_t flags) {
+  lzp::Descriptor desc;
+  desc.opcode = lzp::OpVerify;
+  desc.curve = static_cast<uint8_t>(entry);
+  desc.flags = flags;
+  desc.in[0] = key;
+  desc.in[1] = digest;
+  desc.in[2] = signature;
+  return desc;
+}
+
+Bn random_digest(Bench& bench, const lzp::Curve& curve) {
+  Bn digest = random_bytes_scalar(bench, curve.scalar_bytes);
+  BN_mask_bits(digest.get(), curve.n.bits());
+  return digest;
+}
+
+void keygen_flow(Bench& bench, const char* name) {
+  const lzp::Curve& curve = lzp::Curve::named(name);
+  boot_with_curve(bench, curve);
+  int F = curve.field_bytes;
+
+  for (int i = 0; i < 3; ++i) {
+    bool out_big = i == 1;
+    uint64_t out = bench.alloc(2 * F, 3 * i);
+    auto result = bench.run(0, keygen(0, 20 + i, out, out_big ? lzp::FlagOutBig : 0));
+    const Bn key = result.expected.key;
+    bench.secrets.push_back(key);
+
+    // the released key against OpenSSL's d*G for the predicted d
+    auto raw = bench.memory.read(out, 2 * F);
+    lzp::Point seen = lzp::Point::at(Bn::from_bytes(raw.data(), F, out_big), Bn::from_bytes(raw.data() + F, F, out_big));
+    if (!(seen == curve.openssl_mul(key, curve.generator())))
+      fail("KEYGEN public key differs from OpenSSL's d*G for the predicted key");
+    bench.check_slot_registers("after KEYGEN");
+
+    // the slot holds that key
+    uint64_t base = place_point(bench, curve, curve.generator(), false, 0);
+    uint64_t check = bench.alloc(2 * F);
+    result = bench.run(0, point_mul(0, base, 0, check, lzp::FlagKeyInSlot, 20 + i));
+    check_point_mul(bench, curve, result, key, curve.generator(), check, false);
+  }
+
+  // a slot owned by another ring is refused
+  bench.key_window(5, 30, random_scalar(bench, curve.n));
+  bench.run(0, keygen(0, 30, bench.alloc(2 * F), 0));
+  bench.check_slot_registers("after refused KEYGEN");
+}
+
+void sign_verify_flow(Bench& bench, const char* name) {
+  const lzp::Curve& curve = lzp::Curve::named(name);
+  boot_with_curve(bench, curve);
+  int S = curve.scalar_bytes;
+  Bn key = random_scalar(bench, curve.n);
+  lzp::Point public_key = curve.mul(key, curve.generator());
+  bench.key_window(0, 9, key);
+
+  for (int i = 0; i < 3; ++i) {
+    bool big = i % 2;
+    uint8_t flags = big ? lzp::FlagInBig | lzp::FlagOutBig : 0;
+    Bn digest = random_digest(bench, curve);
+    uint64_t digest_address = place_scalar(bench, curve, digest, big, i);
+    uint64_t out = bench.alloc(2 * S, 5 + i);
+    auto result = bench.run(0, sign(0, 9, digest_address, out, flags));
+    if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
+      fail("OpenSSL rejects the model's signature");
+
+    // the engine's own signature passes VERIFY, a changed one fails
+    uint64_t key_address = place_point(bench, curve, public_key, big, 2);
+    auto signature = bench.memory.read(out, 2 * S);
+    uint64_t signature_address = place_bytes(bench, signature, 1);
+    result = bench.run(0, verify(0, key_address, digest_address, signature_address, flags));
+    if (result.record.status != lzp::StOk) fail("VERIFY of the engine's own signature failed");
+    signature[big ? 2 * S - 1 : S] ^= 1;
+    signature_address = place_bytes(bench, signature, 0);
+    bench.run(0, verify(0, key_address, digest_address, signature_address, flags));
+  }
+
+  // an off-curve public key
+  lzp::Point off = public_key;
+  off.y = curve.add(off.y, Bn(1));
+  Bn digest = random_digest(bench, curve);
+  uint64_t out = bench.alloc(2 * S);
+  bench.run(0, sign(0, 9, place_scalar(bench, curve, digest, false, 0), out, 0));
+  bench.run(0, verify(0, place_point(bench, curve, off, false, 0), place_scalar(bench, curve, digest, false, 0), out, 0));
+}
+
+}  // namespace
+
+// Model predictions of KEYGEN, SIGN and VERIFY against OpenSSL, no engine involved.
+LZP_TEST(model_ecdsa_selfcheck, 902) {
+  auto reader = [&](uint64_t address, size_t length) { return bench.memory.read(address, length); };
+  for (const char* name : {"sect163k1", "sect283k1"}) {
+    const lzp::Curve& curve = lzp::Curve::named(name);
+    int S = curve.scalar_bytes;
+    lzp::Model model(77);
+    model.rings[0].log2size = 4;
+    lzp::Descriptor load;
+    load.opcode = lzp::OpCurveLoad;
+    load.in[0] = place_bytes(bench, curve.parameter_block(), 0);
+    if (model.execute(0, load, reader).status != lzp::StOk) fail("model refuses " + curve.name);
+
+    // key generation puts d in the slot and releases d*G
+    auto generated = model.execute(0, keygen(0, 5, 0x1000, 0), reader);
+    const Bn key = generated.key;
+    if (generated.status != lzp::StOk || !(generated.result == curve.openssl_mul(key, curve.generator())) ||
+        model.slots[5].key != key || key.is_zero() || !(key < curve.n))
+      fail(curve.name + ": model KEYGEN");
+
+    // signatures verify with OpenSSL and with the model's VERIFY
+    lzp::Point public_key = generated.result;
+    for (int i = 0; i < 4; ++i) {
+      Bn digest = random_digest(bench, curve);
+      uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
+      auto signed_result = model.execute(0, sign(0, 5, digest_address, 0x2000, 0), reader);
+      const Bn& r = signed_result.result.x;
+      const Bn& s = signed_result.result.y;
+      if (signed_result.status != lzp::StOk || !openssl_verify(curve, public_key, digest, r, s))
+        fail(curve.name + ": model SIGN not accepted by OpenSSL");
+      auto bytes = r.bytes(S, false);
+      auto s_bytes = s.bytes(S, false);
+      bytes.insert(bytes.end(), s_bytes.begin(), s_bytes.end());
+      uint64_t signature = place_bytes(bench, bytes, 0);
+      uint64_t key_address = place_point(bench, curve, public_key, false, 0);
+      if (model.execute(0, verify(0, key_address, digest_address, signature, 0), reader).status != lzp::StOk)
+        fail(curve.name + ": model VERIFY rejects a good signature");
+      bytes[0] ^= 1;
+      signature = place_bytes(bench, bytes, 0);
+      if (model.execute(0, verify(0, key_address, digest_address, signature, 0), reader).status != lzp::StVerifyFail)
+        fail(curve.name + ": model VERIFY accepts a changed signature");
+    }
+  }
+}
+
+LZP_TEST(keygen_sect163k1, 701) { keygen_flow(bench, "sect163k1"); }
+LZP_TEST(keygen_sect283k1, 702) { keygen_flow(bench, "sect283k1"); }
+LZP_TEST(sign_verify_sect163k1, 703) { sign_verify_flow(bench, "sect163k1"); }
+LZP_TEST(sign_verify_sect283k1, 704) { sign_verify_flow(bench, "sect283k1"); }
+
+// The key is chosen from the predicted first nonce so that its s is zero,
+// which must make the engine draw a second nonce.
+LZP_TEST(sign_zero_s_redraw, 705) {
+  const lzp::Curve& curve = lzp::Curve::named("sect163k1");
+  boot_with_curve(bench, curve);
+  Bn digest = random_digest(bench, curve);
+
+  lzp::Model probe = bench.model;
+  Bn nonce = probe.draw_scalar(curve);
+  lzp::Point point = curve.mul(nonce, curve.generator());
+  BN_CTX* context = BN_CTX_new();
+  Bn r, inverse, key;
+  BN_nnmod(r.get(), point.x.get(), curve.n.get(), context);
+  BN_mod_inverse(inverse.get(), r.get(), curve.n.get(), context);
+  BN_mod_mul(key.get(), digest.get(), inverse.get(), curve.n.get(), context);
+  BN_sub(key.get(), curve.n.get(), key.get());
+  BN_CTX_free(context);
+  bench.key_window(0, 4, key);
+
+  uint64_t out = bench.alloc(2 * curve.scalar_bytes);
+  bench.submit(0, sign(0, 4, place_scalar(bench, curve, digest, false, 0), out, 0));
+  const lzp::Expected& expected = bench.pending.back().expected;
+  if (expected.key == nonce) fail("harness: model kept the nonce that gives s = 0");
+  lzp::Point public_key = curve.mul(key, curve.generator());
+  if (!openssl_verify(curve, public_key, digest, expected.result.x, expected.result.y))
+    fail("OpenSSL rejects the model's signature made with the second nonce");
+  bench.wait_job(0);
+}
+
+// SIGN and VERIFY cycle targets on a prime curve, measured at the ports.
+static void ecdsa_cycles(Bench& bench, const char* name, uint64_t sign_target, uint64_t verify_target) {
+  const lzp::Curve& curve = lzp::Curve::named(name);
+  boot_with_curve(bench, curve);
+  int S = curve.scalar_bytes;
+  Bn key = random_scalar(bench, curve.n);
+  bench.key_window(0, 2, key);
+  Bn digest = random_digest(bench, curve);
+  uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
+  uint64_t out = bench.alloc(2 * S);
+  bench.step(50);
+  auto result = bench.run(0, sign(0, 2, digest_address, out, 0), 2000000);
+  std::printf("  %s SIGN: %llu cycles at the ports (target %llu)\n", name,
+              static_cast<unsigned long long>(result.port_cycles()), static_cast<unsigned long long>(sign_target));
+  lzp::Point public_key = curve.mul(key, curve.generator());
+  if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
+    fail("OpenSSL rejects the model's signature");
+  if (result.port_cycles() > sign_target) fail(std::string(name) + " SIGN over its cycle target");
+  if (!verify_target) return;
+
+  uint64_t key_address = place_point(bench, curve, public_key, false, 0);
+  bench.step(50);
+  result = bench.run(0, verify(0, key_address, digest_address, out, 0), 2000000);
+  std::printf("  %s VERIFY: %llu cycles at the ports (target %llu)\n", name,
+              static_cast<unsigned long long>(result.port_cycles()), static_cast<unsigned long long>(verify_target));
+  if (result.port_cycles() > verify_target) fail(std::string(name) + " VERIFY over its cycle target");
+}
+
+LZP_TEST(cycles_ecdsa_secp256r1, 707) { ecdsa_cycles(bench, "secp256r1", 70000, 90000); }
+LZP_LONG_TEST(cycles_sign_secp521r1, 708) { ecdsa_cycles(bench, "secp521r1", 550000, 0); }
+
+// Signatures made by OpenSSL, checked by the engine's VERIFY.
+LZP_TEST(verify_openssl_signatures, 706) {
+  for (const char* name : {"sect163k1", "sect283k1"}) {
+    const lzp::Curve& curve = lzp::Curve::named(name);
+    boot_with_curve(bench, curve);
+    int S = curve.scalar_bytes;
+    EC_KEY* signer = EC_KEY_new();
+    EC_KEY_set_group(signer, curve.group);
+    EC_KEY_generate_key(signer);
+    lzp::Point public_key;
+    public_key.infinity = false;
+    EC_POINT_get_affine_coordinates(curve.group, EC_KEY_get0_public_key(signer), public_key.x.get(),
+                                    public_key.y.get(), nullptr);
+
+    for (int i = 0; i < 3; ++i) {
+      bool big = i == 1;
+      uint8_t flags = big ? lzp::FlagInBig : 0;
+      Bn digest = random_digest(bench, curve);
+      Bn shifted;
+      BN_lshift(shifted.get(), digest.get(), 8 * S - curve.n.bits());
+      auto digest_bytes = shifted.bytes(S, true);
+      ECDSA_SIG* signature = ECDSA_do_sign(digest_bytes.data(), S, signer);
+      Bn r(ECDSA_SIG_get0_r(signature));
+      Bn s(ECDSA_SIG_get0_s(signature));
+      ECDSA_SIG_free(signature);
+
+      auto bytes = r.bytes(S, big);
+      auto s_bytes = s.bytes(S, big);
+      bytes.insert(bytes.end(), s_bytes.begin(), s_bytes.end());
+      uint64_t key_address = place_point(bench, curve, public_key, big, 3);
+      uint64_t digest_address = place_scalar(bench, curve, digest, big, 1);
+      auto result = bench.run(0, verify(0, key_address, digest_address, place_bytes(bench, bytes, 5), flags));
+      if (result.record.status != lzp::StOk) fail("VERIFY rejects an OpenSSL signature");
+
+      // the digest changed by one bit
+      Bn other = digest;
+      BN_is_bit_set(other.get(), 0) ? BN_clear_bit(other.get(), 0) : BN_set_bit(other.get(), 0);
+      bench.run(0, verify(0, key_address, place_scalar(bench, curve, other, big, 0), place_bytes(bench, bytes, 0), flags));
+    }
+    EC_KEY_free(signer);
+  }
+}
+
+}  // namespace tb
