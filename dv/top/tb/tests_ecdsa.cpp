@@ -298,4 +298,43 @@ LZP_TEST(verify_openssl_signatures, 706) {
   }
 }
 
+// A public key of order 2 on sect163k1 lets a forger pick u1 so that u2 is
+// even, u2*Q = O and u1*G + u2*Q = R. The input checks must refuse the key
+// before the comparison can accept such a signature.
+LZP_TEST(verify_small_order_key, 708) {
+  const lzp::Curve& curve = lzp::Curve::named("sect163k1");
+  boot_with_curve(bench, curve);
+  int S = curve.scalar_bytes;
+  lzp::Point key = small_order_point(curve, 2, 19);
+  Bn digest = random_digest(bench, curve);
+  BN_CTX* context = BN_CTX_new();
+  EC_POINT* point = EC_POINT_new(curve.group);
+  int forged = 0;
+
+  for (int attempt = 0; attempt < 16 && forged < 2; ++attempt) {
+    Bn u1 = random_scalar(bench, curve.n);
+    Bn x, y, r, s, u1_inverse, u2;
+    EC_POINT_mul(curve.group, point, u1.get(), nullptr, nullptr, context);
+    EC_POINT_get_affine_coordinates(curve.group, point, x.get(), y.get(), context);
+    BN_nnmod(r.get(), x.get(), curve.n.get(), context);
+    BN_mod_inverse(u1_inverse.get(), u1.get(), curve.n.get(), context);
+    BN_mod_mul(s.get(), digest.get(), u1_inverse.get(), curve.n.get(), context);
+    BN_mod_inverse(u2.get(), s.get(), curve.n.get(), context);
+    BN_mod_mul(u2.get(), u2.get(), r.get(), curve.n.get(), context);
+    if (BN_is_zero(r.get()) || BN_is_zero(s.get()) || BN_is_odd(u2.get())) continue;
+
+    auto bytes = r.bytes(S, false);
+    auto s_bytes = s.bytes(S, false);
+    bytes.insert(bytes.end(), s_bytes.begin(), s_bytes.end());
+    uint64_t key_address = place_point(bench, curve, key, false, 1);
+    uint64_t digest_address = place_scalar(bench, curve, digest, false, 2);
+    auto result = bench.run(0, verify(0, key_address, digest_address, place_bytes(bench, bytes, 3), 0));
+    if (result.record.status != lzp::StPointInvalid) fail("VERIFY with an order-2 public key was not POINT_INVALID");
+    ++forged;
+  }
+  EC_POINT_free(point);
+  BN_CTX_free(context);
+  if (forged == 0) fail("harness: no forgery with an even u2 was built");
+}
+
 }  // namespace tb
