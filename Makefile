@@ -16,6 +16,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include model/model.mk
 -include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint test elab
 

@@ -1,0 +1,55 @@
+# =============================================================================
+# coverage.mk : line and branch coverage of the RTL with Verilator
+# =============================================================================
+
+COV_MK         := $(lastword $(MAKEFILE_LIST))
+COV_BUILD      := $(BUILD)/coverage
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_HOOK       := $(abspath dv/coverage/cov_hook.cpp)
+COV_LONGEST    := test-top test-seq-rtl
+COV_ALL         = $(TOP_TESTS) $(UNIT_TESTS)
+COV_TESTS      ?= $(filter $(COV_LONGEST),$(COV_ALL)) $(filter-out $(COV_LONGEST),$(COV_ALL))
+COV_COMMA      := ,
+
+# The fragments run their binaries unchanged, so the counters are written by
+# cov_hook.cpp, which the linker puts in front of two Verilator library calls.
+COV_WRAP       := _ZN16VerilatedContext14executingFinalEb \
+                  _ZN19VerilatedCovContext5writeERKNSt7__cxx1112basic_stringIcSt11char_traitsIcESaIcEEE
+COV_SIM        := verilator --coverage-line $(COV_HOOK) \
+                  -LDFLAGS "$(addprefix -Wl$(COV_COMMA)--wrap=,$(COV_WRAP))"
+
+.PHONY: coverage coverage-runs
+
+# ---------------------------------------------------------------------------
+# Whole flow
+# ---------------------------------------------------------------------------
+
+# The runs are made by this file alone, given the list on the command line,
+# so the list is complete whatever the order of the includes.
+coverage:
+	rm -rf $(COV_BUILD)
+	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_TESTS='$(COV_TESTS)' coverage-runs
+	python3 dv/coverage/report.py --build $(COV_BUILD) --exclusions $(COV_EXCLUSIONS) \
+	  --rtl $(RTL_F) $(COV_TESTS)
+
+# ---------------------------------------------------------------------------
+# One run per test
+# ---------------------------------------------------------------------------
+
+# A failing test is recorded in its .rc file and the others still run.
+# Verilator makes only the last folder of -Mdir, and a fragment that removes
+# its build folder may not make it again, so the unit folders are made here.
+COV_RUNS := $(addprefix coverage-,$(COV_TESTS))
+COV_DIRS := $(addprefix $(COV_BUILD)/,data logs top $(notdir $(wildcard dv/unit/*)))
+
+.PHONY: $(COV_RUNS)
+
+coverage-runs: $(COV_RUNS)
+
+$(COV_RUNS): coverage-%:
+	@rm -rf $(COV_BUILD)/data/$* && mkdir -p $(COV_DIRS) $(COV_BUILD)/data/$*
+	@echo "coverage: building and running $*"
+	@LZP_COVERAGE_DIR=$(abspath $(COV_BUILD)/data/$*) $(MAKE) --no-print-directory \
+	  SIMULATOR=verilator BUILD=$(COV_BUILD) SIM='$(COV_SIM)' $* \
+	  > $(COV_BUILD)/logs/$*.log 2>&1; echo $$? > $(COV_BUILD)/logs/$*.rc
+	@echo "coverage: $* exit code $$(cat $(COV_BUILD)/logs/$*.rc), $$(tail -n 1 $(COV_BUILD)/logs/$*.log)"
