@@ -218,6 +218,10 @@ class GfpModel : public FixedUnit {
       BN_mod_mul(t.get(), q.a.get(), q.b.get(), mod_[k].get(), bn_ctx());
       BN_mod_mul(r.data.get(), t.get(), rinv.get(), mod_[k].get(), bn_ctx());
       r.wen = true;
+      if (env_.corrupt_after != ~0ull && env_.cycle >= env_.job_start + env_.corrupt_after) {
+        r.data = bn_xor(r.data, Bn(1));
+        env_.corrupt_after = ~0ull;
+      }
     }
     r.flags = r.data.zero() ? kFlagZero : 0;
     int s = std::max(1, words_[k]);

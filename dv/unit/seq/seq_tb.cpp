@@ -2,7 +2,10 @@
 // seq_tb.cpp : sequencer programs against OpenSSL, with unit models
 // =============================================================================
 
+#define OPENSSL_SUPPRESS_DEPRECATED
 #include <openssl/ec.h>
+#include <openssl/ecdsa.h>
+#include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 
 #include <algorithm>
@@ -82,6 +85,7 @@ struct JobResult {
   uint32_t cycles = 0;
   std::vector<std::string> trace;
   std::vector<uint64_t> mulcx_at;
+  std::vector<uint64_t> gfp_at;
   bool fault_zero = false;
   bool quiet_seen = false;
 };
@@ -341,6 +345,7 @@ class Harness {
           snprintf(s, sizeof s, "%llu d%d.%d", (unsigned long long)t, k, q.op);
           result_->trace.push_back(s);
           if (k == kGf2 && q.op == 4) result_->mulcx_at.push_back(t);
+          if (k == kGfp && q.op == 0) result_->gfp_at.push_back(t);
         }
       }
       if (top_->rf_wr_en_o) {
@@ -789,6 +794,60 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
 }
 
 // =============================================================================
+// KEYGEN
+// =============================================================================
+
+// Q from KEYGEN against d*G, with d read back by POINT_MUL from the slot
+static void test_keygen(Harness& h, const RefCurve& c, int entry) {
+  std::string n = c.name;
+  Env& env = h.env();
+  int f = (c.m + 7) / 8;
+  std::vector<std::string> trace0;
+  bool ok = true, same = true;
+  for (int i = 0; i < 3; i++) {
+    int slot = 10 + i;
+    clear_out(h, 2 * f);
+    JobResult r = h.run(desc(kKeygen, entry, 0, 0, slot));
+    Bn qx = get_le(env, kOut0, f), qy = get_le(env, kOut0 + f, f);
+    bool one = r.status == kOk;
+    EC_POINT* q = EC_POINT_new(c.g);
+    one = one && EC_POINT_set_affine_coordinates(c.g, q, qx.get(), qy.get(), ctx()) == 1 &&
+          EC_POINT_is_on_curve(c.g, q, ctx()) == 1;
+    EC_POINT_free(q);
+    if (!is_rtl(kKeys)) {
+      Bn d = env.slots[slot].data, ex, ey;
+      one = one && !d.zero() && d < c.n && ref_mul(c, d, c.gx, c.gy, &ex, &ey) && ex == qx &&
+            ey == qy;
+    }
+    load_point(h, c, c.gx, c.gy);
+    clear_out(h, 2 * f);
+    JobResult p = h.run(desc(kPointMul, entry, 0, 8, slot));
+    one = one && p.status == kOk && out_point(h, c, qx, qy);
+    if (!one) printf("  keygen %d: status %s, readback %s\n", i, status_name(r.status),
+                     status_name(p.status));
+    ok &= one;
+    if (i == 0) {
+      trace0 = r.trace;
+      printf("  %s KEYGEN: %u cycles\n", c.name, r.cycles);
+    } else {
+      same &= r.trace == trace0;
+    }
+  }
+  check(ok, n + " KEYGEN Q = d*G by OpenSSL and by POINT_MUL from the slot, 3 keys");
+  check(same, n + " KEYGEN dispatch and write trace identical for 3 keys");
+
+  // slot of another ring
+  set_slot(h, 20, 2, Bn(7));
+  clear_out(h, 2 * f);
+  JobResult r = h.run(desc(kKeygen, entry, 0, 0, 20));
+  bool untouched = true;
+  for (int i = 0; i < 2 * f; i++) untouched &= env.mem[kOut0 + i] == 0xa5;
+  check(r.status == kKeyError && untouched,
+        n + " KEYGEN into a slot of another ring gives KEY_ERROR and stores nothing, got " +
+            std::string(status_name(r.status)));
+}
+
+// =============================================================================
 // Prime and Montgomery curve loads
 // =============================================================================
 
@@ -837,6 +896,562 @@ static void test_prime_load(Harness& h, const PrimeCurve& c, int entry) {
 }
 
 // =============================================================================
+// Prime Weierstrass programs
+// =============================================================================
+
+struct PrimeRef {
+  std::string name;
+  EC_GROUP* g;
+  Bn p, n, gx, gy;
+  int f, s;
+};
+
+static bool prime_mul(const PrimeRef& c, const Bn& k, const Bn& px, const Bn& py, Bn* qx, Bn* qy) {
+  EC_POINT* p = EC_POINT_new(c.g);
+  EC_POINT* q = EC_POINT_new(c.g);
+  EC_POINT_set_affine_coordinates(c.g, p, px.get(), py.get(), ctx());
+  EC_POINT_mul(c.g, q, nullptr, p, k.get(), ctx());
+  bool inf = EC_POINT_is_at_infinity(c.g, q);
+  if (!inf) EC_POINT_get_affine_coordinates(c.g, q, qx->get(), qy->get(), ctx());
+  EC_POINT_free(p);
+  EC_POINT_free(q);
+  return !inf;
+}
+
+static void prime_point(Harness& h, const PrimeRef& c, const Bn& x, const Bn& y) {
+  put_le(h.env(), kIn0, x, c.f);
+  put_le(h.env(), kIn0 + c.f, y, c.f);
+}
+
+static bool prime_out(Harness& h, const PrimeRef& c, const Bn& qx, const Bn& qy) {
+  return get_le(h.env(), kOut0, c.f) == qx && get_le(h.env(), kOut0 + c.f, c.f) == qy;
+}
+
+static JobResult prime_pmul(Harness& h, const PrimeRef& c, int entry, const Bn& k, const Bn& px,
+                            const Bn& py) {
+  prime_point(h, c, px, py);
+  put_le(h.env(), kIn1, k, c.s);
+  clear_out(h, 2 * c.f);
+  return h.run(desc(kPointMul, entry));
+}
+
+static void test_prime_ops(Harness& h, const PrimeRef& c, int entry) {
+  std::string n = c.name;
+  Env& env = h.env();
+  Bn px, py, qx, qy;
+  prime_mul(c, rand_below(c.n, 607), c.gx, c.gy, &px, &py);
+
+  // POINT_MUL, several scalars, one trace
+  std::vector<std::string> trace0;
+  bool ok = true, same = true;
+  for (int i = 0; i < 3; i++) {
+    Bn k = rand_below(c.n, 610 + i);
+    prime_mul(c, k, px, py, &qx, &qy);
+    JobResult r = prime_pmul(h, c, entry, k, px, py);
+    bool one = r.status == kOk && prime_out(h, c, qx, qy);
+    if (!one) printf("  scalar %d: status %s\n", i, status_name(r.status));
+    ok &= one;
+    if (i == 0) {
+      trace0 = r.trace;
+      // 20 products a step, so the period is the spacing of every 20th product
+      std::vector<uint64_t> steps;
+      for (size_t j = 0; j < r.gfp_at.size(); j += 20) steps.push_back(r.gfp_at[j]);
+      printf("  %s POINT_MUL: %u cycles, ladder step period %d cycles\n", c.name.c_str(), r.cycles,
+             mode_interval(steps));
+    } else {
+      same &= r.trace == trace0;
+    }
+  }
+  check(ok, n + " POINT_MUL matches OpenSSL for 3 random scalars");
+  check(same, n + " POINT_MUL dispatch and write trace identical for 3 scalars");
+
+  // special scalars
+  Bn nm1;
+  BN_sub(nm1.get(), c.n.get(), BN_value_one());
+  prime_mul(c, nm1, px, py, &qx, &qy);
+  JobResult r = prime_pmul(h, c, entry, nm1, px, py);
+  check(r.status == kOk && prime_out(h, c, qx, qy), n + " POINT_MUL k = n-1 gives -P, got " +
+                                                        std::string(status_name(r.status)));
+  r = prime_pmul(h, c, entry, Bn(1), px, py);
+  check(r.status == kOk && prime_out(h, c, px, py), n + " POINT_MUL k = 1 gives P");
+  r = prime_pmul(h, c, entry, Bn(0), px, py);
+  check(r.status == kPointInfinity, n + " POINT_MUL k = 0 gives POINT_INFINITY, got " +
+                                        std::string(status_name(r.status)));
+  r = prime_pmul(h, c, entry, c.n, px, py);
+  check(r.status == kScalarRange, n + " POINT_MUL k = n gives SCALAR_RANGE, got " +
+                                      std::string(status_name(r.status)));
+
+  // invalid inputs
+  r = prime_pmul(h, c, entry, Bn(5), px, bn_xor(py, Bn(1)));
+  check(r.status == kPointInvalid, n + " POINT_MUL point off the curve gives POINT_INVALID");
+  Bn xp;
+  BN_add(xp.get(), px.get(), c.p.get());
+  r = prime_pmul(h, c, entry, Bn(5), xp, py);
+  check(r.status == kPointInvalid, n + " POINT_MUL x >= p gives POINT_INVALID");
+
+  // VALIDATE
+  prime_point(h, c, px, py);
+  r = h.run(desc(kValidate, entry));
+  check(r.status == kOk, n + " VALIDATE of a curve point gives OK, got " +
+                             std::string(status_name(r.status)));
+  prime_point(h, c, Bn(0), Bn(0));
+  r = h.run(desc(kValidate, entry));
+  check(r.status == kPointInvalid, n + " VALIDATE of the all-zero encoding gives POINT_INVALID");
+  prime_point(h, c, px, bn_xor(py, Bn(2)));
+  r = h.run(desc(kValidate, entry));
+  check(r.status == kPointInvalid, n + " VALIDATE of a point off the curve gives POINT_INVALID");
+
+  // ECDH
+  std::vector<std::string> etrace;
+  ok = true;
+  same = true;
+  for (int i = 0; i < 3; i++) {
+    Bn d = rand_below(c.n, 620 + i), sx, sy;
+    prime_mul(c, d, px, py, &sx, &sy);
+    set_slot(h, 3, 0, d);
+    prime_point(h, c, px, py);
+    clear_out(h, 2 * c.f);
+    r = h.run(desc(kEcdh, entry, 0, 0, 3));
+    bool one = r.status == kOk && get_le(env, kOut0, c.f) == sx;
+    if (!one) printf("  ecdh %d: status %s\n", i, status_name(r.status));
+    ok &= one;
+    if (i == 0) {
+      etrace = r.trace;
+      printf("  %s ECDH: %u cycles\n", c.name.c_str(), r.cycles);
+    } else {
+      same &= r.trace == etrace;
+    }
+  }
+  check(ok, n + " ECDH matches OpenSSL for 3 keys");
+  check(same, n + " ECDH trace identical for 3 keys");
+  set_slot(h, 5, 0, c.n);
+  prime_point(h, c, px, py);
+  r = h.run(desc(kEcdh, entry, 0, 0, 5));
+  check(r.status == kKeyError, n + " ECDH with key >= n gives KEY_ERROR");
+
+  // a corrupted product in the ladder, model build only: the RTL hook hits lzp_gf2mul
+  if (!kRtl) {
+    Bn d = rand_below(c.n, 630);
+    set_slot(h, 3, 0, d);
+    prime_point(h, c, px, py);
+    clear_out(h, 2 * c.f);
+    env.corrupt_after = 20000;
+    r = h.run(desc(kEcdh, entry, 0, 0, 3));
+    env.corrupt_after = ~0ull;
+    bool untouched = true;
+    for (int i = 0; i < c.f; i++) untouched &= env.mem[kOut0 + i] == 0xa5;
+    check(r.status == kFault && r.fault_zero && untouched,
+          n + " ECDH with a corrupted ladder product gives FAULT, no output and the slot " +
+              "zeroized, got " +
+              std::string(status_name(r.status)));
+  }
+
+  // KEYGEN, read back by POINT_MUL from the slot
+  ok = true;
+  same = true;
+  std::vector<std::string> ktrace;
+  for (int i = 0; i < 3; i++) {
+    int slot = 10 + i;
+    clear_out(h, 2 * c.f);
+    r = h.run(desc(kKeygen, entry, 0, 0, slot));
+    Bn kx = get_le(env, kOut0, c.f), ky = get_le(env, kOut0 + c.f, c.f);
+    bool one = r.status == kOk;
+    EC_POINT* q = EC_POINT_new(c.g);
+    one = one && EC_POINT_set_affine_coordinates(c.g, q, kx.get(), ky.get(), ctx()) == 1 &&
+          EC_POINT_is_on_curve(c.g, q, ctx()) == 1;
+    EC_POINT_free(q);
+    if (!is_rtl(kKeys)) {
+      Bn d = env.slots[slot].data, ex, ey;
+      one = one && !d.zero() && d < c.n && prime_mul(c, d, c.gx, c.gy, &ex, &ey) && ex == kx &&
+            ey == ky;
+    }
+    prime_point(h, c, c.gx, c.gy);
+    clear_out(h, 2 * c.f);
+    JobResult p = h.run(desc(kPointMul, entry, 0, 8, slot));
+    one = one && p.status == kOk && prime_out(h, c, kx, ky);
+    if (!one) printf("  keygen %d: status %s, readback %s\n", i, status_name(r.status),
+                     status_name(p.status));
+    ok &= one;
+    if (i == 0) {
+      ktrace = r.trace;
+      printf("  %s KEYGEN: %u cycles\n", c.name.c_str(), r.cycles);
+    } else {
+      same &= r.trace == ktrace;
+    }
+  }
+  check(ok, n + " KEYGEN Q = d*G by OpenSSL and by POINT_MUL from the slot, 3 keys");
+  check(same, n + " KEYGEN dispatch and write trace identical for 3 keys");
+}
+
+// points outside the subgroup on a prime curve with h > 1
+static void test_prime_cofactor(Harness& h, const PrimeRef& c, int entry) {
+  std::string n = c.name;
+  Env& env = h.env();
+  Bn tx, ty;
+  EC_POINT* t = EC_POINT_new(c.g);
+  for (uint64_t seed = 640;; seed++) {
+    Bn x = rand_below(c.p, seed);
+    if (!EC_POINT_set_compressed_coordinates(c.g, t, x.get(), 0, ctx())) continue;
+    EC_POINT* q = EC_POINT_new(c.g);
+    EC_POINT_mul(c.g, q, nullptr, t, c.n.get(), ctx());
+    bool outside = !EC_POINT_is_at_infinity(c.g, q);
+    EC_POINT_free(q);
+    if (outside) break;
+  }
+  EC_POINT_get_affine_coordinates(c.g, t, tx.get(), ty.get(), ctx());
+  EC_POINT_free(t);
+
+  prime_point(h, c, tx, ty);
+  JobResult r = h.run(desc(kValidate, entry));
+  check(r.status == kPointInvalid, n + " VALIDATE of a point outside the subgroup gives " +
+                                       "POINT_INVALID, got " + std::string(status_name(r.status)));
+
+  Bn d = rand_below(c.n, 650), k, sx, sy;
+  BN_copy(k.get(), d.get());
+  BN_mul_word(k.get(), 4);
+  set_slot(h, 3, 0, d);
+  prime_point(h, c, tx, ty);
+  r = h.run(desc(kEcdh, entry, 0, 0, 3));
+  check(r.status == kPointInvalid,
+        n + " plain ECDH with a peer outside the subgroup gives POINT_INVALID");
+  bool finite = prime_mul(c, k, tx, ty, &sx, &sy);
+  prime_point(h, c, tx, ty);
+  clear_out(h, 2 * c.f);
+  r = h.run(desc(kEcdh, entry, 0, 1, 3));
+  check(finite && r.status == kOk && get_le(env, kOut0, c.f) == sx,
+        n + " cofactor ECDH with a peer outside the subgroup matches OpenSSL, got " +
+            std::string(status_name(r.status)));
+
+  // POINT_MUL refuses a point of order dividing h
+  Bn hx, hy, hn(c.n);
+  bool small = prime_mul(c, hn, tx, ty, &hx, &hy);
+  r = prime_pmul(h, c, entry, Bn(3), hx, hy);
+  check(small && r.status == kPointInvalid,
+        n + " POINT_MUL with a point of order dividing h gives POINT_INVALID, got " +
+            std::string(status_name(r.status)));
+  r = prime_pmul(h, c, entry, Bn(3), tx, ty);
+  Bn ex, ey;
+  prime_mul(c, Bn(3), tx, ty, &ex, &ey);
+  check(r.status == kOk && prime_out(h, c, ex, ey),
+        n + " POINT_MUL of a point outside the subgroup matches OpenSSL");
+}
+
+// =============================================================================
+// SIGN
+// =============================================================================
+
+// signature read from out0, checked by ECDSA_do_verify under Q = d*G
+static bool sig_verifies(EC_GROUP* g, const Bn& n, const Bn& d, const Bn& e, const Bn& r,
+                         const Bn& s) {
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, g);
+  EC_POINT* q = EC_POINT_new(g);
+  EC_POINT_mul(g, q, d.get(), nullptr, nullptr, ctx());
+  EC_KEY_set_public_key(key, q);
+  // OpenSSL keeps the leftmost bits(n) bits of the digest
+  int len = (n.bits() + 7) / 8;
+  Bn shifted;
+  BN_lshift(shifted.get(), e.get(), 8 * len - n.bits());
+  std::vector<uint8_t> dg(len);
+  BN_bn2binpad(shifted.get(), dg.data(), len);
+  ECDSA_SIG* sig = ECDSA_SIG_new();
+  ECDSA_SIG_set0(sig, BN_dup(r.get()), BN_dup(s.get()));
+  int ok = ECDSA_do_verify(dg.data(), len, sig, key);
+  ECDSA_SIG_free(sig);
+  EC_POINT_free(q);
+  EC_KEY_free(key);
+  return ok == 1;
+}
+
+static void test_sign(Harness& h, const std::string& name, EC_GROUP* g, int entry) {
+  Env& env = h.env();
+  Bn n;
+  EC_GROUP_get_order(g, n.get(), ctx());
+  int len = (n.bits() + 7) / 8;
+  std::vector<std::string> trace0;
+  bool ok = true, same = true;
+  for (int i = 0; i < 3; i++) {
+    Bn d = rand_below(n, 700 + i), e = rand_below(n, 710 + i), ein(e), top;
+    // bits above bits(n) in the S-byte input are masked off
+    if (8 * len > n.bits()) {
+      BN_set_word(top.get(), 0x5a >> (8 - (8 * len - n.bits())));
+      BN_lshift(top.get(), top.get(), n.bits());
+      BN_add(ein.get(), ein.get(), top.get());
+    }
+    set_slot(h, 3, 0, d);
+    put_le(env, kIn0, ein, len);
+    clear_out(h, 2 * len);
+    JobResult r = h.run(desc(kSign, entry, 0, 0, 3));
+    Bn sr = get_le(env, kOut0, len), ss = get_le(env, kOut0 + len, len);
+    bool one = r.status == kOk && !sr.zero() && sr < n && !ss.zero() && ss < n &&
+               sig_verifies(g, n, d, e, sr, ss);
+    if (!one) printf("  sign %d: status %s\n", i, status_name(r.status));
+    ok &= one;
+    if (i == 0) {
+      trace0 = r.trace;
+      printf("  %s SIGN: %u cycles\n", name.c_str(), r.cycles);
+    } else {
+      same &= r.trace == trace0;
+    }
+  }
+  check(ok, name + " SIGN accepted by ECDSA_do_verify for 3 keys");
+  check(same, name + " SIGN dispatch and write trace identical for 3 keys and nonces");
+
+  // e = n is reduced to 0
+  {
+    Bn d = rand_below(n, 720);
+    set_slot(h, 3, 0, d);
+    put_le(env, kIn0, n, len);
+    JobResult r = h.run(desc(kSign, entry, 0, 0, 3));
+    Bn sr = get_le(env, kOut0, len), ss = get_le(env, kOut0 + len, len);
+    check(r.status == kOk && sig_verifies(g, n, d, Bn(0), sr, ss),
+          name + " SIGN with e = n signs e = 0");
+  }
+
+  set_slot(h, 4, 0, Bn(0));
+  JobResult r = h.run(desc(kSign, entry, 0, 0, 4));
+  check(r.status == kKeyError, name + " SIGN with slot key 0 gives KEY_ERROR, got " +
+                                   std::string(status_name(r.status)));
+  set_slot(h, 4, 0, n);
+  r = h.run(desc(kSign, entry, 0, 0, 4));
+  check(r.status == kKeyError, name + " SIGN with slot key n gives KEY_ERROR");
+  set_slot(h, 4, 2, Bn(9));
+  r = h.run(desc(kSign, entry, 0, 0, 4));
+  check(r.status == kKeyError, name + " SIGN with a slot of another ring gives KEY_ERROR");
+}
+
+// =============================================================================
+// VERIFY
+// =============================================================================
+
+static void test_verify(Harness& h, const std::string& name, EC_GROUP* g, int entry, int f) {
+  Env& env = h.env();
+  Bn n;
+  EC_GROUP_get_order(g, n.get(), ctx());
+  int len = (n.bits() + 7) / 8;
+  uint64_t in2 = kIn1 + 0x100;
+  bool ok = true;
+  uint32_t cycles = 0;
+  Bn qx, qy, sr, ss, e;
+  for (int i = 0; i < 3; i++) {
+    Bn d = rand_below(n, 800 + i);
+    e = rand_below(n, 810 + i);
+    EC_KEY* key = EC_KEY_new();
+    EC_KEY_set_group(key, g);
+    BN_set_bit(e.get(), n.bits() - 2);
+    EC_KEY_set_private_key(key, d.get());
+    EC_POINT* q = EC_POINT_new(g);
+    EC_POINT_mul(g, q, d.get(), nullptr, nullptr, ctx());
+    EC_KEY_set_public_key(key, q);
+    EC_POINT_get_affine_coordinates(g, q, qx.get(), qy.get(), ctx());
+    Bn shifted;
+    BN_lshift(shifted.get(), e.get(), 8 * len - n.bits());
+    std::vector<uint8_t> dg(len);
+    BN_bn2binpad(shifted.get(), dg.data(), len);
+    ECDSA_SIG* sig = ECDSA_do_sign(dg.data(), len, key);
+    const BIGNUM *pr, *ps;
+    ECDSA_SIG_get0(sig, &pr, &ps);
+    BN_copy(sr.get(), pr);
+    BN_copy(ss.get(), ps);
+    ECDSA_SIG_free(sig);
+    EC_POINT_free(q);
+    EC_KEY_free(key);
+    put_le(env, kIn0, qx, f);
+    put_le(env, kIn0 + f, qy, f);
+    put_le(env, kIn1, e, len);
+    put_le(env, in2, sr, len);
+    put_le(env, in2 + len, ss, len);
+    Desc dv = desc(kVerify, entry);
+    dv.ptr[2] = in2;
+    JobResult r = h.run(dv);
+    if (r.status != kOk) printf("  verify %d: status %s\n", i, status_name(r.status));
+    ok &= r.status == kOk;
+    if (i == 0) {
+      cycles = r.cycles;
+      printf("  %s VERIFY: %u cycles\n", name.c_str(), cycles);
+    }
+  }
+  check(ok, name + " VERIFY accepts 3 OpenSSL signatures");
+
+  // rejections, on the last signature
+  Desc dv = desc(kVerify, entry);
+  dv.ptr[2] = in2;
+  Bn bad;
+  BN_add(bad.get(), ss.get(), BN_value_one());
+  put_le(env, in2 + len, bad, len);
+  JobResult r = h.run(dv);
+  check(r.status == kVerifyFail, name + " VERIFY with s + 1 gives VERIFY_FAIL, got " +
+                                     std::string(status_name(r.status)));
+  put_le(env, in2 + len, n, len);
+  r = h.run(dv);
+  check(r.status == kVerifyFail, name + " VERIFY with s = n gives VERIFY_FAIL");
+  put_le(env, in2 + len, ss, len);
+  put_le(env, in2, Bn(0), len);
+  r = h.run(dv);
+  check(r.status == kVerifyFail, name + " VERIFY with r = 0 gives VERIFY_FAIL");
+  put_le(env, in2, sr, len);
+  put_le(env, kIn1, bn_xor(e, Bn(1)), len);
+  r = h.run(dv);
+  check(r.status == kVerifyFail, name + " VERIFY with another e gives VERIFY_FAIL");
+  put_le(env, kIn1, e, len);
+  put_le(env, kIn0 + f, bn_xor(qy, Bn(1)), f);
+  r = h.run(dv);
+  check(r.status == kPointInvalid, name + " VERIFY with Q off the curve gives POINT_INVALID");
+  put_le(env, kIn0 + f, qy, f);
+  r = h.run(dv);
+  check(r.status == kOk, name + " VERIFY accepts the restored signature");
+
+  // Q = G and e = r give u1 = u2, so both ladders end on the same point
+  {
+    Bn k = rand_below(n, 830), rx, ry, rr, s2, kinv, gx, gy;
+    EC_POINT* pt = EC_POINT_new(g);
+    EC_POINT_mul(g, pt, k.get(), nullptr, nullptr, ctx());
+    EC_POINT_get_affine_coordinates(g, pt, rx.get(), ry.get(), ctx());
+    EC_POINT_get_affine_coordinates(g, EC_GROUP_get0_generator(g), gx.get(), gy.get(), ctx());
+    EC_POINT_free(pt);
+    BN_nnmod(rr.get(), rx.get(), n.get(), ctx());
+    BN_mod_add(s2.get(), rr.get(), rr.get(), n.get(), ctx());
+    BN_mod_inverse(kinv.get(), k.get(), n.get(), ctx());
+    BN_mod_mul(s2.get(), s2.get(), kinv.get(), n.get(), ctx());
+    bool accepted = sig_verifies(g, n, Bn(1), rr, rr, s2);
+    put_le(env, kIn0, gx, f);
+    put_le(env, kIn0 + f, gy, f);
+    put_le(env, kIn1, rr, len);
+    put_le(env, in2, rr, len);
+    put_le(env, in2 + len, s2, len);
+    r = h.run(dv);
+    check(accepted && r.status == kOk,
+          name + " VERIFY with u1*G = u2*Q (the doubling case) accepts a valid signature, got " +
+              std::string(status_name(r.status)));
+  }
+
+  // e = n reduces to 0, so u1 = 0 and only u2*Q is computed
+  {
+    Bn d = rand_below(n, 840);
+    EC_KEY* key = EC_KEY_new();
+    EC_KEY_set_group(key, g);
+    EC_KEY_set_private_key(key, d.get());
+    EC_POINT* q = EC_POINT_new(g);
+    EC_POINT_mul(g, q, d.get(), nullptr, nullptr, ctx());
+    EC_KEY_set_public_key(key, q);
+    EC_POINT_get_affine_coordinates(g, q, qx.get(), qy.get(), ctx());
+    std::vector<uint8_t> dg(len, 0);
+    ECDSA_SIG* sig = ECDSA_do_sign(dg.data(), len, key);
+    const BIGNUM *pr, *ps;
+    ECDSA_SIG_get0(sig, &pr, &ps);
+    put_le(env, kIn0, qx, f);
+    put_le(env, kIn0 + f, qy, f);
+    put_le(env, kIn1, n, len);
+    put_le(env, in2, Bn(0), len);
+    put_le(env, in2 + len, Bn(0), len);
+    std::vector<uint8_t> b(len);
+    BN_bn2lebinpad(pr, b.data(), len);
+    for (int i = 0; i < len; i++) env.mem[in2 + i] = b[i];
+    BN_bn2lebinpad(ps, b.data(), len);
+    for (int i = 0; i < len; i++) env.mem[in2 + len + i] = b[i];
+    ECDSA_SIG_free(sig);
+    EC_POINT_free(q);
+    EC_KEY_free(key);
+    r = h.run(dv);
+    check(r.status == kOk, name + " VERIFY with e = n (u1 = 0) accepts OpenSSL's signature of " +
+                               "e = 0, got " + std::string(status_name(r.status)));
+  }
+}
+
+// =============================================================================
+// X25519
+// =============================================================================
+
+// OpenSSL's X25519 of raw little-endian strings, false for an all-zero result
+static bool x25519_ref(const uint8_t* k, const uint8_t* u, uint8_t* out) {
+  EVP_PKEY* priv = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, k, 32);
+  EVP_PKEY* peer = EVP_PKEY_new_raw_public_key(EVP_PKEY_X25519, nullptr, u, 32);
+  EVP_PKEY_CTX* c = EVP_PKEY_CTX_new(priv, nullptr);
+  size_t len = 32;
+  bool ok = EVP_PKEY_derive_init(c) == 1 && EVP_PKEY_derive_set_peer(c, peer) == 1 &&
+            EVP_PKEY_derive(c, out, &len) == 1;
+  EVP_PKEY_CTX_free(c);
+  EVP_PKEY_free(peer);
+  EVP_PKEY_free(priv);
+  return ok;
+}
+
+static void test_x25519(Harness& h, int entry) {
+  Env& env = h.env();
+  auto put = [&](uint64_t a, const uint8_t* b) {
+    for (int i = 0; i < 32; i++) env.mem[a + i] = b[i];
+  };
+  auto same_out = [&](const uint8_t* b) {
+    bool eq = true;
+    for (int i = 0; i < 32; i++) eq &= env.mem[kOut0 + i] == b[i];
+    return eq;
+  };
+  srand(900);
+  std::vector<std::string> trace0;
+  bool ok = true, same = true;
+  uint8_t k[32], u[32], ref[32];
+  for (int i = 0; i < 3; i++) {
+    for (int j = 0; j < 32; j++) k[j] = rand() & 0xff, u[j] = rand() & 0xff;
+    bool valid = x25519_ref(k, u, ref);
+    put(kIn0, u);
+    put(kIn1, k);
+    clear_out(h, 32);
+    JobResult r = h.run(desc(kX25519, entry));
+    bool one = valid && r.status == kOk && same_out(ref);
+    if (!one) printf("  x25519 %d: status %s\n", i, status_name(r.status));
+    ok &= one;
+    if (i == 0) {
+      trace0 = r.trace;
+      printf("  curve25519 X25519: %u cycles\n", r.cycles);
+    } else {
+      same &= r.trace == trace0;
+    }
+  }
+  check(ok, "X25519 matches OpenSSL for 3 random scalars and u with bit 255 set or clear");
+  check(same, "X25519 dispatch and write trace identical for 3 scalars");
+
+  // scalar from a key slot
+  {
+    Bn two256(1);
+    BN_lshift(two256.get(), two256.get(), 256);
+    Bn d = rand_below(two256, 901);
+    uint8_t kb[32];
+    bn_to_le(d, kb, 32);
+    for (int j = 0; j < 32; j++) u[j] = rand() & 0xff;
+    x25519_ref(kb, u, ref);
+    set_slot(h, 7, 0, d);
+    put(kIn0, u);
+    clear_out(h, 32);
+    JobResult r = h.run(desc(kX25519, entry, 0, 8, 7));
+    check(r.status == kOk && same_out(ref), "X25519 with the scalar in a key slot matches OpenSSL");
+  }
+
+  // a corrupted product in the ladder fails the relation check, model build only
+  if (!kRtl) {
+    put(kIn0, u);
+    put(kIn1, k);
+    clear_out(h, 32);
+    env.corrupt_after = 10000;
+    JobResult r = h.run(desc(kX25519, entry));
+    env.corrupt_after = ~0ull;
+    check(r.status == kFault && env.mem[kOut0] == 0xa5,
+          "X25519 with a corrupted ladder product gives FAULT and no output, got " +
+              std::string(status_name(r.status)));
+  }
+
+  // u = 0 and u = p give an all-zero result
+  uint8_t zero[32] = {0};
+  put(kIn0, zero);
+  JobResult r = h.run(desc(kX25519, entry));
+  check(r.status == kPointInvalid, "X25519 with u = 0 gives POINT_INVALID, got " +
+                                       std::string(status_name(r.status)));
+  Bn p = Bn::from_hex("7FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFED");
+  put_le(env, kIn0, p, 32);
+  r = h.run(desc(kX25519, entry));
+  check(r.status == kPointInvalid, "X25519 with u = p gives POINT_INVALID");
+}
+
+// =============================================================================
 // Main
 // =============================================================================
 
@@ -850,6 +1465,12 @@ int main(int argc, char** argv) {
 
   test_curve(h, k163, 0, true);
   test_curve(h, k283, 1, false);
+  test_keygen(h, k163, 0);
+  test_keygen(h, k283, 1);
+  test_sign(h, "sect163k1", k163.g, 0);
+  test_sign(h, "sect283k1", k283.g, 1);
+  test_verify(h, "sect163k1", k163.g, 0, (k163.m + 7) / 8);
+  test_verify(h, "sect283k1", k283.g, 1, (k283.m + 7) / 8);
 
   // order-4 point on sect283k1 (x = 1, y = 0)
   {
@@ -902,8 +1523,32 @@ int main(int argc, char** argv) {
     EC_POINT_get_affine_coordinates(g, EC_GROUP_get0_generator(g), p256.gx.get(),
                                     p256.gy.get(), ctx());
     EC_GROUP_get_order(g, p256.n.get(), ctx());
-    EC_GROUP_free(g);
     test_prime_load(h, p256, 8);
+    PrimeRef r256{"P-256", g, p256.p, p256.n, p256.gx, p256.gy, 32, 32};
+    test_prime_ops(h, r256, 8);
+    test_sign(h, "P-256", g, 8);
+    test_verify(h, "P-256", g, 8, 32);
+    EC_GROUP_free(g);
+
+    // a prime curve with h = 4 for the cofactor paths
+    {
+      PrimeCurve k128;
+      k128.name = "secp128r2";
+      k128.field = 1;
+      k128.h = 4;
+      EC_GROUP* g2 = EC_GROUP_new_by_curve_name(NID_secp128r2);
+      EC_GROUP_get_curve(g2, k128.p.get(), k128.a.get(), k128.b.get(), ctx());
+      EC_POINT_get_affine_coordinates(g2, EC_GROUP_get0_generator(g2), k128.gx.get(),
+                                      k128.gy.get(), ctx());
+      EC_GROUP_get_order(g2, k128.n.get(), ctx());
+      test_prime_load(h, k128, 12);
+      PrimeRef r128{"secp128r2", g2, k128.p, k128.n, k128.gx, k128.gy, 16, 16};
+      test_prime_ops(h, r128, 12);
+      test_prime_cofactor(h, r128, 12);
+      test_sign(h, "secp128r2", g2, 12);
+      test_verify(h, "secp128r2", g2, 12, 16);
+      EC_GROUP_free(g2);
+    }
 
     PrimeCurve c25519;
     c25519.name = "curve25519";
@@ -916,6 +1561,7 @@ int main(int argc, char** argv) {
     c25519.gy = Bn::from_hex("20AE19A1B8A086B4E01EDD2C7748D14C923D4D7E6D7C61B229E9C5A27ECED3D9");
     c25519.n = Bn::from_hex("1000000000000000000000000000000014DEF9DEA2F79CD65812631A5CF5D3ED");
     test_prime_load(h, c25519, 10);
+    test_x25519(h, 10);
   }
 
   // variable-latency responses with random extra delay
@@ -941,9 +1587,7 @@ int main(int argc, char** argv) {
 
   // admission
   {
-    JobResult r = h.run(desc(kSign, 0));
-    check(r.status == kBadOpcode, "SIGN, not built this round, gives BAD_OPCODE");
-    r = h.run(desc(0x33, 0));
+    JobResult r = h.run(desc(0x33, 0));
     check(r.status == kBadOpcode, "unknown opcode gives BAD_OPCODE");
     r = h.run(desc(kPointMul, 7));
     check(r.status == kBadCurve, "POINT_MUL on an empty entry gives BAD_CURVE");
