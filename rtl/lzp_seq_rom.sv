@@ -491,9 +491,9 @@ module lzp_seq_rom
       // Binary ladder, 12-cycle step
       // -----------------------------------------------------------------------
       Ladder + 0:  data_o = g2(G2_SQR, RS2, RZe, None, MSwA);
-      Ladder + 1:  data_o = loop(LcLadder, Ladder + 11, MQuiet);
-      Ladder + 2:  data_o = g2(G2_MUL, RT2, RXo, RZe, 0);
-      Ladder + 3:  data_o = g2(G2_MUL, RT1, RXe, RZo, 0);
+      Ladder + 1:  data_o = g2(G2_MUL, RT1, RXe, RZo, 0);
+      Ladder + 2:  data_o = loop(LcLadder, Ladder + 12, MQuiet);
+      Ladder + 3:  data_o = g2(G2_MUL, RT2, RXo, RZe, 0);
       Ladder + 4:  data_o = g2(G2_SQR, RS1, RXe, None, MSwA);
       Ladder + 5:  data_o = g2(G2_MUL, RZe, RS1, RS2, 0);
       Ladder + 6:  data_o = g2(G2_MULCX, RTt, RS2, RS1, MC1);
@@ -501,11 +501,14 @@ module lzp_seq_rom
       Ladder + 8:  data_o = g2(G2_MUL, None, RT1, RT2, MAcc);
       Ladder + 9:  data_o = g2(G2_MULC, RXo, RZo, None, MSbit);
       Ladder + 10: data_o = g2(G2_SQR, RS2, RZe, None, MSwA);
-      Ladder + 11: data_o = g2(G2_SQR, RXe, RTt, None, MLend);
-      Ladder + 12: data_o = jt(CdLoad, ClAfterLad);
-      Ladder + 13: data_o = al(AL_BIT, CTX_BIN, RW10, RMode, None, 0, MFl);
-      Ladder + 14: data_o = jf(CdZero, PmMember);
-      Ladder + 15: data_o = jt(CdAlways, PmRecover);
+      Ladder + 11: data_o = g2(G2_SQR, RXe, RTt, None, 0);
+      // T1 of the next step closes the body, so the last pass leaves one
+      // unused product in RT1
+      Ladder + 12: data_o = g2(G2_MUL, RT1, RXe, RZo, MLend);
+      Ladder + 13: data_o = jt(CdLoad, ClAfterLad);
+      Ladder + 14: data_o = al(AL_BIT, CTX_BIN, RW10, RMode, None, 0, MFl);
+      Ladder + 15: data_o = jf(CdZero, PmMember);
+      Ladder + 16: data_o = jt(CdAlways, PmRecover);
 
       // -----------------------------------------------------------------------
       // ECDH and POINT_MUL, binary: input point
