@@ -41,57 +41,40 @@ depends on the bit.
 2. Slot table
 -------------
 
-The slot table below gives the issue and write cycles for a step period of 13
-cycles, relative to the issue of T2. The multiplier latencies are 5 cycles for
-a multiply and 2 cycles for a square (m up to 192). Every instruction reads at
-most two registers in its issue cycle, and the write cycles are distinct
-modulo 13. ACC writes no register, but its product passes the multiplier's
-shared reducer two cycles before its nominal write cycle, so that cycle is
-taken as well.
+The ladder runs at 12 cycles a step. An accumulating multiply (ACC) keeps its
+unreduced product in the multiplier and passes no reducer, so it takes neither
+a reducer slot nor a write cycle. T1 belongs to the next step and closes the
+loop body, and one T1 is issued before the loop for the first step. The slot
+table below gives the issue and write cycles relative to the issue of T2, with
+multiply and square latencies of 5 and 2 cycles (m up to 192). Every
+instruction reads at most two registers, and the write cycles are distinct
+modulo 12.
 
 ========  =====  =====  =================================
 Name      Issue  Write  Notes
 ========  =====  =====  =================================
 T2        0      5      needs X_O written at 0
-T1        1      6
-S1        2      4
-Zd        4      9      waits for S1
-TT        5      10
-Z3        6      8      waits for T1
-ACC       7      12     reducer only, no register write
-X3        8      13     next step's cycle 0
-S2        9      11
-Xd        12     14     next step's cycle 1, held from 10
-========  =====  =====  =================================
-
-Xd can be issued from cycle 10, when TT is written. Its write would then meet
-the reducer slot of ACC (cycle 12) or the write of X3 (cycle 13), so it is
-held until cycle 12. The loop-carried chain is T1, Z3 and X3, 5 + 2 + 5
-cycles, plus one cycle because T1 is issued after T2.
-
-3. Twelve-cycle order
----------------------
-
-A period of 12 cycles is reached with the order below when an accumulating
-multiply does not pass the reducer, which is the datapath contract for acc = 1.
-T1 then belongs to the next step and is issued last, after Xd. With the
-multiplier in its present form this order runs at 14 cycles, because the
-reducer slot of ACC meets the write of Xd.
-
-========  =====  =====
-Name      Issue  Write
-========  =====  =====
-T2        0      5
 S1        1      3
-Zd        3      8
+Zd        3      8      waits for S1
 TT        4      9
-Z3        5      7
-ACC       6      none
-X3        7      12
+Z3        5      7      waits for T2
+ACC       6      none   accumulator only
+X3        7      12     next step's cycle 0
 S2        8      10
 Xd        9      11
-T1        11     16
-========  =====  =====
+T1        11     16     next step's T1, cycle 4
+========  =====  =====  =================================
+
+The loop-carried chain is T2, Z3 and X3, 5 + 2 + 5 cycles. The sequencer test
+measures the period as the distance between successive X3 issues (12 cycles
+on sect163k1).
+
+3. Thirteen-cycle order
+-----------------------
+
+While ACC still passed the reducer, a search over the issue orders found no
+period below 13 cycles, with T1 issued right after T2 in the same step. That
+order is no longer used.
 
 4. Entry and exit
 -----------------
@@ -270,7 +253,7 @@ Bit    Name       Set by
 12. Measured figures
 --------------------
 
-The figures below were measured by the sequencer testbench from job accept to
+The figures below were measured by ``make test-seq-rtl`` from job accept to
 done, with the multipliers, ALU, inverter, random unit and keystore as RTL
 and the DMA and curve table as models (memory latency 12 cycles). They
 exclude the descriptor fetch and the completion write.
@@ -279,12 +262,12 @@ exclude the descriptor fetch and the completion write.
 Figure                           sect163k1   sect283k1   P-256
 ===============================  ==========  ==========  ==========
 Ladder steps                     228         347         320
-POINT_MUL, memory scalar         3,646       10,699      60,532
-ECDH, cofactor mode              3,620       10,652      as plain
-ECDH, plain mode                 6,608       20,386      60,516
-KEYGEN                           3,679       10,607      60,458
-SIGN                             5,306       13,303      62,901
-VERIFY                           11,931      34,034      125,408
+POINT_MUL, memory scalar         3,422       9,313       60,532
+ECDH, cofactor mode              3,396       9,266       as plain
+ECDH, plain mode                 6,161       17,617      60,516
+KEYGEN                           3,455       9,221       60,458
+SIGN                             5,082       11,917      62,901
+VERIFY                           11,262      29,885      125,408
 ===============================  ==========  ==========  ==========
 
 Plain-mode ECDH on a binary curve runs a second ladder with the public scalar

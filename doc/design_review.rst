@@ -1,0 +1,149 @@
+.. ============================================================================
+.. design_review.rst : faults found in the plan and their fixes
+.. ============================================================================
+
+=======================
+Design Review Findings
+=======================
+
+1. Method
+=========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported faults that they could show with a failing case. A second set of cases
+was later found by reading the plan against the requirements. Nothing in either
+set was found by running the design, which did not yet exist.
+
+2. Findings
+===========
+
+The findings are listed in the table below, with the fix taken into the design
+and the test or run that covers each. A covering test that has not landed is
+marked "not yet written", and one that exists but does not yet pass is marked
+with its state in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - R1
+     - sect163k1 ladder step with x*Z3 + T1*T2 issued as one multiply that
+       waits for T1*T2. X3 is ready 15 cycles after the step starts, so the
+       scalar multiplication takes about 4,140 cycles, over the 4,000 target.
+     - high
+     - The binary multiplier accumulates unreduced products of multiplies
+       issued in sequence and reduces once, so the chain is 5 + 2 + 5 cycles.
+       The step is given as a slot table in the architecture document.
+     - Top-level ``cycles_pmul_sect163k1`` (3,456 cycles at the ports against 4,000), and the step-period measurement of the sequencer test (12 cycles)
+   * - R2
+     - A dependent read launched in the write cycle of a synchronous-read macro
+       returns the old value, so the doubling's square reads a stale X.
+     - high
+     - Results are forwarded in their write cycle and in the cycle after it.
+     - Register-file unit test (write then read in the same and the next cycle), and every top-level program
+   * - R3
+     - After rst_ni a key-window write to slot 63 becomes valid before the
+       post-reset scrub reaches that slot, which then zeroes it and leaves a
+       valid all-zero key. The same race follows a zeroize command and an
+       immediate secure-port load.
+     - high
+     - Each slot has a scrubbing state in which it is neither readable nor
+       writable. A key-window commit before SCRUB_DONE gets SLVERR, and a
+       secure-port load to a scrubbing slot waits.
+     - Top-level ``key_commit_before_scrub``, and the key-store unit test of a zeroize followed at once by a secure-port load
+   * - R4
+     - A completion write response or a descriptor read that returns after a
+       ring reset moves the new ring's indices or installs a discarded job.
+     - high
+     - Abort and ring reset finish only after every transaction of the ring
+       has its response. Late responses move nothing and install nothing.
+     - Top-level ``ring_reset_in_flight``, the ``ring_full`` run of ``make model``, and the ``host_order`` proofs of ``make formal``
+   * - R5
+     - An abort flush with a full completion ring either overwrites entries
+       that software has not consumed or blocks every other ring.
+     - high
+     - The producer index is snapshot at abort. ABORTED records go only into
+       free entries as software frees them, other rings are served meanwhile,
+       and doorbells written during the flush are not flushed.
+     - Top-level ``ring_cpl_full`` and ``ring_abort``, and the ``ring_abort`` run of ``make model``. The planned case with a second ring busy during the flush is not yet written
+   * - R6a
+     - x^233 + x^159 + 1 and x^113 + x^104 + 1 are irreducible but need more
+       than two folds, so a fixed three-fold reducer would reject them.
+     - high
+     - The fold count is computed per curve at load. Two folds are in the
+       pipeline and a polynomial that needs more loops through the fold stage,
+       with a latency fixed for the curve.
+     - Binary multiplier unit test with vectors for both polynomials. The planned point multiplication on a curve over x^233 + x^159 + 1 is not yet written
+   * - R6b
+     - secp128r2 (h = 4) has an order that is not prime to 6, which the co-Z
+       ladder's completion technique needs.
+     - high
+     - Curve load selects a second ladder that is complete for every group
+       order.
+     - Top-level ``curve_secp128r2_all_ops``
+   * - R6c
+     - A 576-bit prime near 2^576 can have a 577-bit group order, which fits no
+       register or scalar register.
+     - medium
+     - No change to the datapath, which the requirements fix at 576 bits. The
+       specification limits h*n to 576 bits and curve load rejects a longer
+       order with CURVE_ERROR.
+     - Top-level ``curve_load_order_577_bits``
+   * - R7
+     - ECDH on sect163k1 always multiplied by the cofactor, so its result
+       differed from plain ECDH peers.
+     - medium
+     - A descriptor flag selects plain or cofactor ECDH. Plain mode checks the
+       peer point's subgroup membership first.
+     - Top-level ``ecdh_sect163k1_plain``, ``ecdh_sect163k1_cofactor``, ``ecdh_sect283k1_plain`` and ``ecdh_sect283k1_cofactor``, checked against OpenSSL
+   * - R8
+     - A descriptor prefetch shared the read channel with the running job's
+       operand loads, and a host key write collided with the job's key read, so
+       secret-scalar cycle counts moved with other traffic.
+     - medium
+     - Prefetch only when the engine is idle or inside the job's quiet window,
+       with job traffic first. Job key reads have priority over host and
+       secure-port writes.
+     - Top-level ``cycles_constant_short`` and, in ``make test-top-long``, ``cycles_constant_200`` with key-window writes and another ring's doorbells during the jobs
+   * - R9
+     - POINT_MUL had no input checks, so an order-4 point on sect283k1 was
+       accepted and its output reveals k mod 4.
+     - medium
+     - Range, on-curve, x != 0 and h*P != O checks before the ladder.
+     - Top-level ``pmul_invalid_points`` (order-4 point on sect283k1 gives POINT_INVALID)
+   * - S1
+     - A key load or curve load refused for ownership or permission zeroized
+       another ring's slot or invalidated a shared curve entry.
+     - high
+     - A request refused for ownership, state or permission changes nothing.
+       A curve entry is written only when every check of the load has passed.
+     - Top-level ``curve_load_no_perm`` and ``key_window_ownership``, and the key-store unit test of a refused foreign-ring write
+   * - S2
+     - VERIFY checked only the ranges of the public key, so a small-order key
+       on sect163k1 made a forged signature pass about half the time.
+     - high
+     - VERIFY runs the VALIDATE checks on the public key first and ends with
+       POINT_INVALID when one fails.
+     - Top-level ``verify_small_order_key``, which builds signatures with an even u2 for an order-2 key on sect163k1 and expects POINT_INVALID
+   * - S3
+     - A slot key longer than the curve order lost its top bits in the
+       fixed-length ladder and returned a wrong point with status OK.
+     - high
+     - Every Weierstrass scalar is compared with n in constant time before
+       blinding. A slot key of n or more ends with KEY_ERROR, and a scalar from
+       memory with SCALAR_RANGE.
+     - Top-level ``pmul_scalar_edges`` (scalars n and n + 1 from a slot give KEY_ERROR and from memory give SCALAR_RANGE)
+   * - S4
+     - A job reading a slot in the middle of a secure-port reload got part of
+       each key, or waited without bound for the load to finish.
+     - high
+     - An accepted load invalidates the slot at its first beat and validates
+       it after its last. A job that reads a slot under load ends at once with
+       KEY_ERROR.
+     - Top-level ``key_loading_slot``, and the key-store unit test of a job read during a secure-port load
