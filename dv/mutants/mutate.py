@@ -139,7 +139,9 @@ def run_one(row, timeout):
     ident, unit, _, path, number, old, new, test = row
     work = os.path.join(ROOT, "build", "mutants", ident)
     shutil.rmtree(work, ignore_errors=True)
-    for item in ("rtl", "dv", "sw", "tools", "syn", "lint", "Makefile"):
+    for item in sorted(os.listdir(ROOT)):
+        if item in ("build", ".git"):
+            continue
         source = os.path.join(ROOT, item)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
@@ -185,8 +187,8 @@ def run(args):
     if not table:
         print("mutants: table is empty")
         return 1
-    rows = [row for row in table if row[1] in enabled]
-    skipped = len(table) - len(rows)
+    rows = [row for row in table if row[1] in enabled and (not args.only or row[0] in args.only)]
+    skipped = len([row for row in table if row[1] not in enabled])
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args.timeout), rows))
     killed = 0
@@ -200,7 +202,7 @@ def run(args):
         else:
             failed += 1
         print("mutant %s: %s%s" % (ident, outcome, note))
-    print("mutants: %d rows, %d run, %d not yet enabled" % (len(table), len(rows), skipped))
+    print("mutants: %d rows, %d run, %d in units not yet enabled" % (len(table), len(rows), skipped))
     print("mutants: %d passed, %d failed" % (killed + len(rows) - killed - failed, failed))
     return 1 if failed else 0
 
@@ -214,6 +216,7 @@ def main():
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--jobs", type=int, default=4)
     parser_run.add_argument("--timeout", type=int, default=900)
+    parser_run.add_argument("--only", nargs="*", default=[])
     args = parser.parse_args()
     return draw(args) or 0 if args.command == "draw" else run(args)
 

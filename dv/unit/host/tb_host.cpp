@@ -990,6 +990,26 @@ static void test_abort_running(Bench &b) {
   b.expect(!(b.top->kill_o >> 3 & 1), "kill_o held after the abort");
 }
 
+// The flush must wait while a descriptor fetch of the ring is outstanding.
+static void test_abort_fetch_in_flight(Bench &b) {
+  b.fetch_latency = 60;
+  b.setup_ring(2, 2, 0);
+  b.post(2, 3);
+  b.wait_for([&] { return !b.fetch_pending.empty(); });
+  b.write(ring_reg(2, RingCtrl), 0x3);
+  size_t before = records_of(b, 2).size();
+  b.wait_for([&] { return b.fetch_pending.empty(); });
+  b.expect(records_of(b, 2).size() == before,
+           "flush record written while the ring's descriptor fetch was outstanding");
+  b.wait_idle();
+  b.steps(10);
+  auto rec = records_of(b, 2);
+  bool all_aborted = rec.size() == 3;
+  for (auto &r : rec) all_aborted = all_aborted && r.second == StAborted;
+  b.expect(all_aborted, "records of the ring aborted during a fetch");
+  b.check_cpls(2, 0, 3);
+}
+
 static void test_abort_quiesce(Bench &b) {
   b.setup_ring(9, 2, 0);
   b.write(RegCtrl, 1);
@@ -1209,6 +1229,7 @@ int main(int argc, char **argv) {
       {"abort_full_cpl_ring", test_abort_full_ring, true},
       {"abort_running_job", test_abort_running, true},
       {"abort_under_quiesce", test_abort_quiesce, true},
+      {"abort_fetch_in_flight", test_abort_fetch_in_flight, true},
       {"ring_reset", test_ring_reset, true},
       {"ring_reset_late_cpl_response", test_reset_late_response, true},
       {"halt_then_ring_reset", test_halt_and_reset, true},

@@ -205,9 +205,14 @@ class Harness {
     inject_ = what;
     uint64_t limit = env_.cycle + kMaxCycles;
     while (!finished_ && env_.cycle < limit) step();
+    // a job that outlives the cycle watchdog ends the run, so that one hang
+    // does not hold every later case for the same number of cycles
     if (!finished_) {
-      printf("timeout: job opcode %d did not finish\n", d.opcode);
-      for (int i = 0; i < 8; i++) step();
+      printf("watchdog: job opcode %d did not finish in %llu cycles\n", d.opcode,
+             (unsigned long long)kMaxCycles);
+      printf("%s: %d passed, %d failed\n", kRtlCtab ? "seq-ctab" : kRtl ? "seq-rtl" : "seq", g_pass,
+             g_fail + 1);
+      exit(1);
     }
     top_->job_valid_i = 0;
     result_ = nullptr;
@@ -791,6 +796,20 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   r = h.run(d, 1000);
   check(r.status == kAborted, n + " ring abort in the ladder gives ABORTED, got " +
                                   std::string(status_name(r.status)));
+
+  // a scalar from memory reads no slot, so a zeroize of the slot named in the
+  // descriptor does not stop the job, and a refused store zeroizes nothing
+  Desc memory_scalar = desc(kPointMul, entry, 0, 0, 6);
+  put_le(env, kIn1, Bn(12345), (c.n.bits() + 7) / 8);
+  load_point(h, c, px, py);
+  r = h.run(memory_scalar, 1000, Harness::kSlotLost);
+  check(r.status == kOk, n + " slot zeroize during POINT_MUL with a memory scalar leaves it OK, got " +
+                             std::string(status_name(r.status)));
+  memory_scalar = desc(kPointMul, entry, 0, 0, 6);
+  r = h.run(memory_scalar, 1000, Harness::kRefused);
+  check(r.status == kFault && !r.fault_zero,
+        n + " refused store of POINT_MUL with a memory scalar gives FAULT and zeroizes no slot, got " +
+            std::string(status_name(r.status)));
 }
 
 // =============================================================================
