@@ -12,7 +12,7 @@ TOP_RTL     := $(RTL_FILES) $(TOP_DIR)/lzp_tb_top.sv
 TOP_KNOWN   := $(TOP_DIR)/known_issues.txt
 TOP_JOBS    ?= 4
 
-TOP_TESTS += test-top
+TOP_TESTS += test-top test-top-long
 
 .PHONY: test-top test-top-long top-build
 
