@@ -416,7 +416,7 @@ module lzp_seq_issue
   assign x_res_ok     = !x_fixed || !x_port || !res_q[x_lat[$clog2(ResDepth)-1:0]].port;
   assign x_var_ok     = x_fixed || (var_cnt_q[x_unit] != VarCntWidth'(VarDepth));
   assign x_unit_valid = x_valid_q && x_ir_q.cls == UC_UNIT && x_res_ok && x_var_ok && !halt;
-  assign x_unit_ready = (x_ir_q.unit == U_ALU) || dp_ready_i[x_unit];
+  assign x_unit_ready = dp_ready_i[x_unit];
 
   always_comb begin
     x_go = 1'b0;
