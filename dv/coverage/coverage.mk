@@ -7,7 +7,9 @@ COV_BUILD      := $(BUILD)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_HOOK       := $(abspath dv/coverage/cov_hook.cpp)
 COV_LONGEST    := test-top test-seq-rtl
-COV_ALL         = $(TOP_TESTS) $(UNIT_TESTS)
+# The long top-level cases share the top-level build and add no lines of their
+# own, so they are left out to avoid two builds of one binary at once.
+COV_ALL         = $(filter-out test-top-long,$(TOP_TESTS)) $(UNIT_TESTS)
 COV_TESTS      ?= $(filter $(COV_LONGEST),$(COV_ALL)) $(filter-out $(COV_LONGEST),$(COV_ALL))
 COV_COMMA      := ,
 
