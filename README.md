@@ -113,7 +113,7 @@ with a memory latency of 10 cycles.
 | RTL line and branch coverage | 90 % each | 97.2 % and 97.8 % | `make coverage` |
 | Ring-protocol model | no violation | none, 4 runs, under 3 minutes on 8 cores | `make model` |
 | Formal proofs | pass | 5 of 5 (4 unbounded, 1 bounded at 12 cycles) | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | MUTANT_RESULT | `make mutants-ci` |
+| Planted bugs | every row killed, at most 2 waived | 28 of 30 killed, 2 waived (`dv/mutants/waivers.tsv`) | `make mutants-ci` |
 
 The per-operation cycle counts of every program, measured by the sequencer
 test, are listed in `doc/architecture.rst`, section Binary ladder step.
@@ -141,5 +141,7 @@ listed failure does not fail CI.
 | Top-level cases of the test plan not yet written | `curve_x233_k159_point_mul`, `ring_reset_during_abort`, `ring_reset_stale_phase`, `dp_back_to_back_dependent`, an abort flush with a second ring busy |
 | The host's ring logic is written for 16 rings and 64 slots | the proofs run at full size, as the configuration struct does not shrink it |
 | Two interface points are open in the specification | a KEY_DATA write and a KEY_CMD commit in the same edge, and the cycle count of BAD_OPCODE and BAD_CURVE records |
+| Two planted bugs (M21, M30) are waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; induction proofs of their equivalence were tried and did not finish |
+| Several case names in `doc/testplan.rst` differ from the cases in `dv/top` | the plan was written before the testbench; its table needs the implemented names |
 | Sources are not yet formatted with Verible | the project has no formatter settings yet |
 | The secure key port waits for `last` after a ninth beat without it | a source that never sends `last` holds the port |
