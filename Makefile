@@ -4,15 +4,17 @@
 
 include tools/tools.mk
 
-RTL_F      := rtl/lzp.f
-RTL_FILES  := $(shell cat $(RTL_F))
-MACROS     := $(wildcard syn/macros/*.sv)
-BUILD      := build
-UNIT_TESTS :=
-TOP_TESTS  :=
+RTL_F       := rtl/lzp.f
+RTL_FILES   := $(shell cat $(RTL_F))
+MACROS      := $(wildcard syn/macros/*.sv)
+BUILD       := build
+UNIT_TESTS  :=
+TOP_TESTS   :=
+MODEL_TESTS :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+include dv/top/model/ladder.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 include formal/formal.mk
@@ -25,7 +27,7 @@ include dv/coverage/coverage.mk
 
 all: lint test elab
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+test: $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
 # Every check of CI under one job server, which the run scripts also draw
 # their cases from. Make starts prerequisites in the order given, so the

@@ -217,7 +217,8 @@ co-Z part runs L - 67 = bits(n) - 3 steps, so j stays below
 therefore falls in the last 67 steps, which the complete XZ ladder runs, and
 no step needs a data-dependent correction. The paper's own completion, which
 avoids the neutral point by extra conditional swaps in the late steps, is not
-built.
+built. ``make test-coz-ladder`` checks this argument over every scalar of
+small prime-order curves.
 
 At the hand-over the line through the three points gives
 12 X_G = m^2 - 4(X_E + X_O) in the ladder's scale, so each point has

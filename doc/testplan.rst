@@ -788,6 +788,59 @@ ring's job is caught only through that job's results and the port scans.
 CURVE_LOAD that passes, X25519, bus errors and halts are left out of the
 scenario.
 
+Model Checks
+============
+
+Co-Z Hand-Over
+--------------
+
+Prime curves whose order is prime to 6 run the co-Z ladder for L - 67 steps
+and the complete XZ ladder for the last 67. The architecture argues that
+every exceptional case of the co-Z formulas falls in the XZ part.
+``make test-coz-ladder`` checks that argument on the model's own copy of the
+two ladders (``dv/top/model/ladder.cpp``), which follows the step tables, the
+set-up, the hand-over and the y-recovery of the architecture step for step,
+on fields below 2^31. No RTL is involved.
+
+The curves are written by ``dv/top/model/check/gen_coz_curves.py``
+(``make coz-curves``) into ``dv/tests/cases/coz_curves.txt``. The check
+confirms that p and n are prime, n is prime to 6, the curve is not singular,
+G lies on it with x_G != 0, n*G = O and the point count equals n (h = 1)
+before it uses a curve. The curves are listed in the table below.
+
+=============  ======  =======  ======  =======  ===  ==========
+Curve          p       a        n       bits(n)  L    Co-Z steps
+=============  ======  =======  ======  =======  ===  ==========
+c12            3,001   1        3,067   12       76   9
+c14m3          12,007  p - 3    11,969  14       78   11
+c16low         32,503  1        32,783  16       80   13
+c17fermat      65,521  10       65,537  17       81   14
+=============  ======  =======  ======  =======  ===  ==========
+
+n of c16low lies just above 2^15, and n of c17fermat is 2^16 + 1, where the
+bound j < 2^(bits(n) - 2) <= (n - 1)/2 is tightest.
+
+Every scalar k in [0, n) runs with each of six blinding words (0, 1,
+2^64 - 1 and three from a fixed seed), each run with its own field draw from
+the same seed. The scalar is lowered by T = 2^L mod n and blinded as
+s = ((k - T) mod n) + r*n. A curve and blinding word pass when every run
+meets the rules below.
+
+* The final pair is kG and (k + 1)G (Z = 0 for O), and the recovered point
+  equals kG from double-and-add.
+* No co-Z step starts from a state with Q = R (2j + 1 = 0 mod n) or produces
+  O (j = 0 or n - 1 mod n).
+* After every co-Z step, the hand-over formula applied to the state gives
+  x(jG) and x((j + 1)G), and the scale S is nonzero.
+
+A last check per curve finds the smallest co-Z step count at which some k
+and some 64-bit r can meet an exceptional case, from the range that the top
+bits of s take, and fails when that count is L - 67 or less. It is L - 65 on
+every listed curve, so the co-Z part could run one step more than it does.
+The model then runs the k and r found with the hand-over after L - 65 co-Z
+steps and prints that the result is wrong. The last line is
+``coz_ladder: N passed, M failed``, and the run takes about 25 seconds.
+
 Cover Points
 ============
 
