@@ -57,9 +57,10 @@ module lzp_dma
   // Constants and types
   // ===========================================================================
 
-  localparam int unsigned OrderDepth = 8;
+  // Every accepted load holds an order entry until its data is taken.
+  localparam int unsigned OrderDepth = Cfg.MaxReadsInFlight;
   localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
-  localparam int unsigned PostedWidth = 3;
+  localparam int unsigned PostedWidth = $clog2(OrderDepth + 1);
 
   typedef enum logic [1:0] {
     KindLoad    = 2'd0,

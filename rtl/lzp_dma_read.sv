@@ -45,9 +45,9 @@ module lzp_dma_read
   // Constants
   // ===========================================================================
 
-  localparam int unsigned LoadDepth = 4;
-  localparam int unsigned FetchDepth = 2;
   localparam int unsigned MaxReads = Cfg.MaxReadsInFlight;
+  localparam int unsigned LoadDepth = MaxReads;
+  localparam int unsigned FetchDepth = 2;
   localparam int unsigned DescBeats = DescBytes / BeatBytes;
   localparam int unsigned DataWidth = Cfg.AxiDataWidth;
   localparam int unsigned ReadCntWidth = $clog2(MaxReads + 1);
@@ -58,6 +58,11 @@ module lzp_dma_read
     ring_t     ring;
     dma_addr_t addr;
   } fetch_cmd_t;
+
+  // the queue pointers wrap at the depth
+  if (LoadDepth < 2 || (LoadDepth & (LoadDepth - 1)) != 0) begin : g_depth_check
+    $error("lzp_dma_read: MaxReadsInFlight must be a power of two, at least 2");
+  end
 
   // ===========================================================================
   // Load queue

@@ -70,7 +70,10 @@ module lzp_seq_issue
 );
 
   localparam int unsigned NumRegs = Cfg.NumRegs;
-  localparam int unsigned VarCntWidth = $clog2(VarDepth + 1);
+  // the DMA must be able to hold every read the memory port allows
+  localparam int unsigned VarSlots = (Cfg.MaxReadsInFlight > VarDepth) ? Cfg.MaxReadsInFlight :
+                                                                         VarDepth;
+  localparam int unsigned VarCntWidth = $clog2(VarSlots + 1);
   localparam int unsigned PendingWidth = 6;
   localparam int unsigned UnitWidth = $clog2(NumUnits);
 
@@ -123,7 +126,7 @@ module lzp_seq_issue
   logic        [     NumRegs-1:0] busy_q;
   lzp_res_t                       res_q         [ResDepth];
   logic        [ VarCntWidth-1:0] var_cnt_q     [NumUnits];
-  logic        [    VarDepth-1:0] var_fl_q      [NumUnits];
+  logic        [    VarSlots-1:0] var_fl_q      [NumUnits];
   logic        [PendingWidth-1:0] flag_pend_q;
   logic        [   FlagWidth-1:0] flags_q;
   logic        [             1:0] scalar_pend_q;
@@ -417,7 +420,7 @@ module lzp_seq_issue
 
   assign x_port       = x_ir_q.wr || x_ir_q.fl;
   assign x_res_ok     = !x_fixed || !x_port || !res_q[x_lat[$clog2(ResDepth)-1:0]].port;
-  assign x_var_ok     = x_fixed || (var_cnt_q[x_unit] != VarCntWidth'(VarDepth));
+  assign x_var_ok     = x_fixed || (var_cnt_q[x_unit] != VarCntWidth'(VarSlots));
   assign x_unit_valid = x_valid_q && x_ir_q.cls == UC_UNIT && x_res_ok && x_var_ok && !halt;
   assign x_unit_ready = dp_ready_i[x_unit];
 
@@ -530,7 +533,7 @@ module lzp_seq_issue
   // Per-unit queues of flag-latch bits, responses return in order. A draw
   // cancelled by a stop leaves the entropy unit's queue without a response.
   logic [VarCntWidth-1:0] var_cnt_d [NumUnits];
-  logic [VarDepth-1:0]    var_fl_d  [NumUnits];
+  logic [VarSlots-1:0]    var_fl_d  [NumUnits];
   logic [NumUnits-1:0]    var_leave;
 
   always_comb begin
@@ -549,7 +552,7 @@ module lzp_seq_issue
         var_fl_d[u]  = var_fl_d[u] >> 1;
       end
       if (var_go && x_unit == unit_idx_t'(u)) begin
-        var_fl_d[u][var_cnt_d[u][$clog2(VarDepth)-1:0]] = x_ir_q.fl;
+        var_fl_d[u][var_cnt_d[u][$clog2(VarSlots)-1:0]] = x_ir_q.fl;
         var_cnt_d[u] = var_cnt_d[u] + 1'b1;
       end
     end
@@ -683,7 +686,7 @@ module lzp_seq_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) draw_cancel_i |-> !acc_open_q);
   a_var_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    var_go |-> var_cnt_q[x_unit] < VarCntWidth'(VarDepth));
+    var_go |-> var_cnt_q[x_unit] < VarCntWidth'(VarSlots));
   a_no_stray_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) var_any |-> var_cnt_q[var_unit] != '0);
   a_acc_closed_at_end :

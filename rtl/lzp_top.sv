@@ -475,6 +475,34 @@ module lzp_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // A job stores at most two adjacent operands of out0, which cross at most one
+  // 4 KiB boundary, and its last B response comes before its completion record
+  // is written. That leaves three store bursts and one record.
+  localparam int unsigned MaxWrites = 4;
+  localparam int unsigned PortCntWidth = $clog2(Cfg.MaxReadsInFlight + 1) + 1;
+
+  logic [PortCntWidth-1:0] port_reads_q;
+  logic [PortCntWidth-1:0] port_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_reads_q  <= '0;
+      port_writes_q <= '0;
+    end else begin
+      port_reads_q <= port_reads_q + PortCntWidth'(axi_req_o.ar_valid && axi_rsp_i.ar_ready) -
+                      PortCntWidth'(axi_rsp_i.r_valid && axi_req_o.r_ready && axi_rsp_i.r.last);
+      port_writes_q <= port_writes_q + PortCntWidth'(axi_req_o.aw_valid && axi_rsp_i.aw_ready) -
+                       PortCntWidth'(axi_rsp_i.b_valid && axi_req_o.b_ready);
+    end
+  end
+
+  port_reads_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    port_reads_q <= PortCntWidth'(Cfg.MaxReadsInFlight));
+  port_writes_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    port_writes_q <= PortCntWidth'(MaxWrites));
+
   dispatch_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(dp_valid));
 

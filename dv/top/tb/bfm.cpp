@@ -412,6 +412,7 @@ void AxiMemory::commit(uint64_t cycle) {
     ar_sampled_.due = cycle + read_latency;
     read_log.push_back(ReadRecord{ar_sampled_.address, end, ar_sampled_.id, cycle});
     reads_.push_back(ar_sampled_);
+    reads_peak = std::max(reads_peak, reads_.size());
   }
   if (r_fire_) {
     Burst& burst = reads_[read_current_];

@@ -792,6 +792,66 @@ void sign_verify_figure(Bench& bench, const lzp::Curve& curve, bool sign, bool v
   if (result.record.status != lzp::StOk) fail("VERIFY rejects a good signature");
 }
 
+
+// -----------------------------------------------------------------------------
+// Reads in flight
+// -----------------------------------------------------------------------------
+
+// Places bytes so that a 4 KiB boundary falls before_page bytes into them, or
+// at their start for 4096.
+uint64_t place_across(Bench& bench, const std::vector<uint8_t>& bytes, int before_page) {
+  uint64_t region = bench.alloc(bytes.size() + 8192);
+  uint64_t address = ((region + 4095) & ~4095ull) + 4096 - static_cast<uint64_t>(before_page);
+  bench.memory.write(address, bytes);
+  return address;
+}
+
+size_t curve_load_peak(Bench& bench, const lzp::Curve& curve, uint32_t latency, int before_page) {
+  auto block = curve.parameter_block();
+  lzp::Descriptor desc;
+  desc.opcode = lzp::OpCurveLoad;
+  desc.curve = 1;
+  desc.in[0] = place_across(bench, block, before_page);
+  bench.step(50);
+  bench.memory.read_latency = latency;
+  bench.memory.reads_peak = 0;
+  auto result = bench.run(0, desc, 1500000);
+  bench.memory.read_latency = 10;
+  if (result.record.status != lzp::StOk) fail("CURVE_LOAD of " + curve.name + " failed");
+  return bench.memory.reads_peak;
+}
+
+size_t verify_peak(Bench& bench, const lzp::Curve& curve, uint32_t latency, bool across) {
+  Bn key = random_scalar(bench, curve.n);
+  lzp::Point public_key = curve.mul(key, curve.generator());
+  Bn digest = random_digest(bench, curve);
+  Bn nonce = random_scalar(bench, curve.n);
+  Bn r, s;
+  BN_nnmod(r.get(), curve.mul(nonce, curve.generator()).x.get(), curve.n.get(), bn_context());
+  s = mod_mul(mod_inv(nonce, curve.n), mod_add(digest, mod_mul(r, key, curve.n), curve.n), curve.n);
+  auto key_bytes = point_bytes(curve, public_key, false);
+  auto digest_bytes = digest.bytes(curve.scalar_bytes, false);
+  auto signature = signature_bytes(curve, r, s);
+  int before_page = across ? 4 : 4096;
+  uint64_t key_address = place_across(bench, key_bytes, before_page);
+  uint64_t digest_address = place_across(bench, digest_bytes, before_page);
+  uint64_t signature_address = place_across(bench, signature, before_page);
+  bench.step(50);
+  bench.memory.read_latency = latency;
+  bench.memory.reads_peak = 0;
+  auto result = bench.run(0, verify_job(0, key_address, digest_address, signature_address), 3000000);
+  bench.memory.read_latency = 10;
+  if (result.record.status != lzp::StOk) fail("VERIFY rejects a good signature");
+  return bench.memory.reads_peak;
+}
+
+void expect_peak(const char* what, uint32_t latency, size_t peak, size_t expected) {
+  std::printf("  %s at read latency %u: %zu reads in flight\n", what, latency, peak);
+  if (peak != expected)
+    fail(std::string(what) + " at read latency " + std::to_string(latency) + ": " + std::to_string(peak) +
+         " reads in flight, " + std::to_string(expected) + " expected");
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1274,6 +1334,22 @@ LZP_LONG_TEST(cycles_verify_secp521r1, 1054) {
   bench.cycle_limit = 20000000;
   boot_with_curve(bench, curve);
   sign_verify_figure(bench, curve, false, true);
+}
+
+// The engine fills the 8 reads of the memory port with the loads of one
+// program only when some of them cross a 4 KiB boundary and so take two
+// bursts. The lowest read latencies that give 8 are checked with the one below.
+LZP_TEST(reads_in_flight, 1522) {
+  const lzp::Curve& curve = lzp::Curve::named("sect163k1");
+  boot_with_curve(bench, curve);
+  expect_peak("CURVE_LOAD inside one page", 200, curve_load_peak(bench, curve, 200, 4096), 7);
+  expect_peak("CURVE_LOAD with p across a page", 5, curve_load_peak(bench, curve, 5, 20), 7);
+  expect_peak("CURVE_LOAD with p across a page", 6, curve_load_peak(bench, curve, 6, 20), 8);
+  expect_peak("CURVE_LOAD with p across a page", 200, curve_load_peak(bench, curve, 200, 20), 8);
+  expect_peak("VERIFY inside pages", 200, verify_peak(bench, curve, 200, false), 5);
+  expect_peak("VERIFY with Qx, e and r across pages", 6, verify_peak(bench, curve, 6, true), 7);
+  expect_peak("VERIFY with Qx, e and r across pages", 7, verify_peak(bench, curve, 7, true), 8);
+  expect_peak("VERIFY with Qx, e and r across pages", 200, verify_peak(bench, curve, 200, true), 8);
 }
 
 LZP_LONG_TEST(cycles_ecdh_keygen_secp521r1, 1055) {

@@ -685,6 +685,25 @@ static void test_read_limit(Bench &b) {
   }
 }
 
+// Loads inside one page are one burst each, so the load queue alone must
+// hold eight of them to fill the port.
+static void test_read_limit_whole(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 200;
+  b.mem.set.max_latency = 200;
+  for (unsigned k = 0; k < 12; k++)
+    b.job_queue.push_back(field_request(b, OpLoad, 0x540010 + 0x100ull * k + k, 66, k & 1));
+  b.run();
+  unsigned split = 0;
+  for (auto &a : b.mem.ar_log) split += (a.addr & 0xFFF) == 0;
+  if (split != 0) b.fail("a load inside one page was split");
+  if (b.mem.reads_max != 8) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "peak reads in flight %u, expected 8", b.mem.reads_max);
+    b.fail(buf);
+  }
+}
+
 static void test_write_limit(Bench &b) {
   settle_random(b, 100);
   b.mem.set.min_latency = 150;
@@ -996,6 +1015,7 @@ int main(int argc, char **argv) {
       {"page_cross", test_page_cross},
       {"mixed_traffic", test_mixed},
       {"read_limit", test_read_limit},
+      {"read_limit_whole", test_read_limit_whole},
       {"write_limit", test_write_limit},
       {"job_priority", test_priority},
       {"error_drain", test_errors},

@@ -439,7 +439,8 @@ class DmaModel : public VarUnit {
  public:
   DmaModel(Env& env, bool* idle, bool* bus_error, bool* refused)
       : VarUnit(env), idle_(idle), bus_error_(bus_error), refused_(refused) {}
-  bool ready() const override { return q_.size() < 4; }
+  // as deep as the order queue of lzp_dma, MaxReadsInFlight entries
+  bool ready() const override { return q_.size() < 8; }
   void accept(const Req& q) override {
     const CurveParams& c = env_.curve();
     int kind = (q.imm >> 7) & 3, el = (q.imm >> 3) & 15, ptr = q.imm & 7;
