@@ -518,5 +518,5 @@ P-521      394,691     390,134     389,877     550,000
 
 At nine words the co-Z step is bound by the multiplier's occupancy, 11
 products of 54 cycles, against 20 products for an XZ step. P-256 VERIFY
-takes 48,951 cycles at the ports against a target of 90,000
+takes 48,942 cycles at the ports against a target of 90,000
 (``cycles_ecdsa_secp256r1``).

@@ -382,13 +382,55 @@ engine relies on it. Responses with different IDs can return in any order.
      - Not used
      -
 
-At most 8 reads (IDs 0 and 1 together) and at most 8 writes (IDs 2 and 3
+At most 8 reads (IDs 0 and 1 together) and at most 4 writes (IDs 2 and 3
 together) are outstanding. A descriptor prefetch is issued only while the
 engine is idle or while the running job is in the quiet part of its program,
 which runs from the start of its main loop to its first result store, and job
 reads and writes take priority over it. A job reads and writes only the
 operand addresses of its descriptor, and no key-slot data ever appears on the
 port.
+
+A program issues each operand load when it reaches the load, without waiting
+for the data of earlier loads, and the engine holds up to 8 loads at once.
+CURVE_LOAD issues its seven loads and VERIFY its five at the start of the
+program, and no other program has more than three loads. An operand that
+crosses a 4 KiB boundary is read in two bursts, which count as two reads, so
+the 8 reads are reached only when loads cross a boundary. The table below
+gives the most reads outstanding with no other traffic on the port, where the
+read latency is counted from the AR handshake to the first R beat. Where a
+boundary is crossed, fewer than 8 reads are outstanding below the latencies
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Program and operand placement
+     - Read latency
+     - Reads outstanding
+   * - CURVE_LOAD, no value crossing a 4 KiB boundary
+     - 200 cycles
+     - 7
+   * - CURVE_LOAD, one value crossing a 4 KiB boundary
+     - 6 to 200 cycles
+     - 8
+   * - VERIFY, no operand crossing a 4 KiB boundary
+     - 200 cycles
+     - 5
+   * - VERIFY, Qx, e and r each crossing a 4 KiB boundary
+     - 7 to 200 cycles
+     - 8
+
+The write bound follows from the programs. A job stores at most two adjacent
+operands at ``out0``, which cross at most one 4 KiB boundary and so take at
+most three bursts, and the job ends only when their B responses have arrived.
+Beside them only the completion record of the job before can be outstanding.
+
+BREADY is high in every cycle except while ``rst_ni`` is low and in the first
+cycle after its release, so the engine never stalls a B response. RREADY is
+low for at least one cycle after the last beat of every operand load, and
+longer while the data of the load before waits for the sequencer. No R beat
+of either ID is taken while RREADY is low.
 
 A response of SLVERR or DECERR never hangs the engine. On a descriptor fetch
 it gives a DESC_ERROR completion. On an operand load or result store it stops

@@ -58,8 +58,7 @@ The register header for software is `sw/lzp_regs.h`.
 
 ## 2. Features
 
-Every line below is exercised by `make test` on the design as it stands,
-except 8 reads in flight, which no test reaches.
+Every line below is exercised by `make test` on the design as it stands.
 
 - Register port with the whole register map of 16 rings, doorbells,
   weighted round-robin selection, descriptor prefetch, completion records
@@ -155,7 +154,7 @@ with a memory latency of 10 cycles.
 | sect163k1 POINT_MUL | at most 4,000 cycles | 3,453 | `make test-top` (`cycles_pmul_sect163k1`) |
 | sect571r1 POINT_MUL | at most 60,000 cycles | 35,946 | `make test-top` (`cycles_pmul_sect571r1`) |
 | P-256 SIGN | at most 70,000 cycles | 50,274 | `make test-top` (`cycles_ecdsa_secp256r1`) |
-| P-256 VERIFY | at most 90,000 cycles | 48,951 | `make test-top` (`cycles_ecdsa_secp256r1`) |
+| P-256 VERIFY | at most 90,000 cycles | 48,942 | `make test-top` (`cycles_ecdsa_secp256r1`) |
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 34 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). The four P-521 pairs have run 2 jobs each, each with one count | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full` |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
@@ -172,10 +171,10 @@ at the ports. VERIFY counts depend on the bits of u1 and u2.
 
 | Curve | KEYGEN | SIGN | ECDH (plain) | VERIFY | Make target |
 |---|---|---|---|---|---|
-| sect163k1 | 3,484 | 5,119 | 6,190 | 12,393 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
-| sect283k1 | 9,250 | 11,953 | 17,646 | 30,366 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
+| sect163k1 | 3,484 | 5,119 | 6,190 | 12,386 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
+| sect283k1 | 9,250 | 11,953 | 17,646 | 30,360 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
 | sect571r1 | 35,849 | 41,086 | 70,212 | 112,055 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
-| P-256 | 47,823 | 50,274 | 47,878 | 48,951 | `make test-top` (VERIFY: `cycles_ecdsa_secp256r1`) |
+| P-256 | 47,823 | 50,274 | 47,878 | 48,942 | `make test-top` (VERIFY: `cycles_ecdsa_secp256r1`) |
 | P-384 | 146,673 | 150,283 | 146,770 | 178,792 | `make test-top-long` (`cycles_secp384r1`) |
 | P-521 | 389,877 | 394,691 | 390,134 | 524,716 | `make test-top-long` (`cycles_prime_ops`, `cycles_verify_secp521r1`) |
 | secp128r2 | 20,050 | 21,350 | 38,550 | | `make test-const` |
@@ -208,7 +207,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Values derived from keys lose their secret tag in arithmetic units | none of them is stored by any program, but the store refusal would not catch one |
 | Plain ECDH on a binary curve with h > 1 runs a second ladder for the subgroup check | about twice the cofactor-mode count |
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time); no target needs the quotient look-ahead, so it is not built |
-| Cover points `c_reads_8_in_flight`, `c_writes_8_in_flight` and `c_stall_b` are excluded in `dv/coverage/exclusions.txt` | no test reaches 8 reads or writes in flight (a probe at 200 cycles of memory latency saw at most 4 reads and 2 writes), and the engine never stalls B |
+| Cover points `c_reads_8_in_flight`, `c_writes_8_in_flight` and `c_stall_b` are excluded in `dv/coverage/exclusions.txt` | the engine has at most 4 writes outstanding and never stalls B (Lanzhou-PKA Interface Specification, section Memory Port), so the last two cannot be reached. 8 reads in flight are reached by the top-level case `reads_in_flight` (`make test-top`), and its exclusion stays until `make coverage` has been run again |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
