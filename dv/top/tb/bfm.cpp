@@ -218,7 +218,7 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
   } else {
     defer("memory port: write with an unused ID", where);
   }
-  if (count(pending_aw_, -1) + count(responses_, -1) >= 8) defer("memory port: more than 8 writes outstanding", where);
+  if (count(pending_aw_, -1) + count(responses_, -1) >= 4) defer("memory port: more than 4 writes outstanding", where);
 }
 
 int AxiMemory::pick(std::deque<Burst>& queue, uint64_t cycle) {
