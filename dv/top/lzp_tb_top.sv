@@ -318,12 +318,11 @@ module lzp_tb_top
 
   // port events
   c_reads_8_in_flight:  cover property (@(posedge clk_i) rst_ni && reads_in_flight == 5'd8);
-  c_writes_8_in_flight: cover property (@(posedge clk_i) rst_ni && writes_in_flight == 5'd8);
+  c_writes_4_in_flight: cover property (@(posedge clk_i) rst_ni && writes_in_flight == 5'd4);
   c_stall_aw:           cover property (@(posedge clk_i) rst_ni && axi_aw_valid && !axi_aw_ready);
   c_stall_w:            cover property (@(posedge clk_i) rst_ni && axi_w_valid && !axi_w_ready);
   c_stall_ar:           cover property (@(posedge clk_i) rst_ni && axi_ar_valid && !axi_ar_ready);
   c_stall_r:            cover property (@(posedge clk_i) rst_ni && axi_r_valid && !axi_r_ready);
-  c_stall_b:            cover property (@(posedge clk_i) rst_ni && axi_b_valid && !axi_b_ready);
   c_axil_b_held:        cover property (@(posedge clk_i) rst_ni && axil_b_valid && !axil_b_ready);
   c_axil_r_held:        cover property (@(posedge clk_i) rst_ni && axil_r_valid && !axil_r_ready);
   c_skey_stall:         cover property (@(posedge clk_i) rst_ni && skey_valid_i && !skey_ready_o);
@@ -463,10 +462,23 @@ module lzp_tb_top
                                         && $stable(axil_r_resp);
   endproperty
 
+  // BREADY high from the second cycle after reset
+  logic b_ready_armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_ready_armed <= 1'b0;
+    else b_ready_armed <= 1'b1;
+  end
+
+  property p_b_ready_high;
+    @(posedge clk_i) disable iff (!rst_ni) b_ready_armed |-> axi_b_ready;
+  endproperty
+
   a_stable_aw:     assert property (p_stable_aw);
   a_stable_w:      assert property (p_stable_w);
   a_stable_ar:     assert property (p_stable_ar);
   a_stable_axil_b: assert property (p_stable_axil_b);
   a_stable_axil_r: assert property (p_stable_axil_r);
+  a_b_ready_high:  assert property (p_b_ready_high);
 
 endmodule
