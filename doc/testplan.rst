@@ -517,6 +517,58 @@ fail when any two jobs differ in their count.
 ``cycles_ecdh_keygen_secp521r1`` (long) print the counts of programs that
 have no target and check only their results.
 
+Memory Port Limits
+------------------
+
+The cases below count the reads and writes outstanding from the port
+handshakes, as the wrapper's counters do: a read from its AR handshake to its
+last R beat, a write from its AW handshake to its B response. A read whose
+last beat is taken in the same cycle as a new AR is not counted with it. Every
+case fails at once on a ninth read, a fifth write, or RREADY high in the cycle
+after the last beat of an operand load, where a load burst that ends at a
+4 KiB boundary is taken as the first half of a split load. The read latency
+of the memory model is counted from the AR handshake to the first R beat, and
+the long latency is the 200 cycles of the interface specification, section
+Memory Port. They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``inflight_curve_load_prime``, ``inflight_curve_load_binary``
+     - CURVE_LOAD of secp128r2 and of sect283k1 at 200 cycles of read
+       latency, each job alone on the port. The block inside one page gives
+       exactly 7 reads outstanding at most, and with b (prime) or Gy (binary)
+       across a 4 KiB boundary exactly 8.
+   * - ``inflight_verify_prime``, ``inflight_verify_binary``
+     - VERIFY of a signature made by the engine's SIGN, on P-256 and
+       sect283k1 at 200 cycles. Operands inside pages give exactly 5 reads,
+       and Qx, e and r across boundaries exactly 8, for a good signature and
+       for one with r changed (VERIFY_FAIL).
+   * - ``inflight_other_programs``
+     - POINT_MUL, ECDH, KEYGEN, SIGN and VALIDATE on sect163k1 and secp128r2,
+       and X25519, each alone at 200 cycles of read and write latency with
+       nothing across a boundary, give 1 to 3 reads. The same programs in
+       queued pairs, with every operand and result across a boundary, are
+       held to the limits of 8 reads and 4 writes only.
+   * - ``inflight_writes_max``
+     - Four POINT_MUL jobs of sect163k1 queued at 5,000 cycles of write
+       latency, each storing its point across a boundary (three bursts) while
+       the record of the job before waits for its B response. Exactly 4
+       writes are outstanding at most, and every result is checked against
+       OpenSSL.
+   * - ``inflight_curve_load_latency``
+     - CURVE_LOAD of sect163k1 with each of the six values in turn across a
+       boundary, 4 and 8 bytes into it. The lowest read latency that gives
+       8 reads must be 6 cycles. Known issue: by the port handshakes it is 7
+       or 8 cycles.
+   * - ``inflight_verify_latency``
+     - VERIFY on sect163k1 and P-256 with Qx, e and r across boundaries in
+       three placements. The lowest read latency that gives 8 reads must be
+       7 cycles. Known issue: it is 8 cycles in two placements of each curve.
+
 Interface Rules
 ---------------
 
@@ -882,8 +934,8 @@ table below.
        (up to 32 bytes) and long operands, for jobs that end OK.
    * - Memory port
      - Ports
-     - 8 reads and 8 writes in flight, a stall on each of the five channels,
-       SLVERR and DECERR on each traffic class.
+     - 8 reads and 4 writes in flight, a stall on the AW, W, AR and R
+       channels, SLVERR and DECERR on each traffic class.
    * - Register port
      - Ports
      - B and R held by the host.
@@ -905,8 +957,9 @@ The abort and reset classes are judged by the bench when the CTRL write is
 issued, from the transfers outstanding on the memory port and the ring's
 jobs, so a transfer of another ring can be counted for the ring.
 
-Three points are excluded because no case reaches them: 8 reads and 8 writes
-in flight, and a B response stalled by the engine. A probe at 200 cycles of
-memory latency saw at most 4 reads and 2 writes outstanding, and the engine
-held BREADY high in every case, so these may be out of the engine's reach.
-The reasons are given in the exclusion list.
+No point is excluded. 8 reads in flight are reached by the CURVE_LOAD and
+VERIFY cases of section Memory Port Limits and 4 writes by
+``inflight_writes_max``. The engine never stalls a B response, so the
+wrapper asserts BREADY high in every cycle out of reset but the first one
+after its release (``a_b_ready_high``), in every case, instead of covering
+a stall of B.

@@ -189,13 +189,15 @@ the per-unit layout figures in Lanzhou-PKA Layout, section Results.
 Every line below is a missed target, a feature not yet built, a test not yet
 written or a weakness found by a probe or by reasoning. Failing tests are
 listed in `dv/top/known_issues.txt`, which the test target reads so that a
-listed failure does not fail CI. No top-level case is listed there now.
+listed failure does not fail CI. Two top-level cases are listed there now,
+`inflight_curve_load_latency` and `inflight_verify_latency` (first row below).
 
 | Item | Reason |
 |---|---|
+| The lowest read latencies at which CURVE_LOAD and VERIFY reach 8 reads are one or two cycles above the specification's 6 and 7 cycles (`inflight_curve_load_latency`, `inflight_verify_latency`, `make test-top`, listed known failures) | counted from the port handshakes as the wrapper's counter does, CURVE_LOAD of sect163k1 with one value across a 4 KiB boundary needs 7 or 8 cycles, and VERIFY with Qx, e and r across boundaries needs 8 cycles in two of three placements on sect163k1 and P-256. At 200 cycles both reach exactly 8 (`inflight_curve_load_prime`, `inflight_verify_prime` and their binary cases pass) |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time has not come back to half an hour | A full `.ci/run` took 65.5 minutes (19,100 CPU seconds) on an 8-core machine that also ran other work, and its longest job was the coverage run of `test-seq-rtl`, one process of about 50 minutes. The three sequencer tests now run as parts, one process each. Measured one run at a time on an 8-core machine at a load average of 20 to 30, the coverage run of `test-seq-rtl` took 3,029 s in one process and 566 s in its longest part (`make coverage`, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 861 s in one process and 119 s in its longest part, and `make test-seq-long` 661 s and 212 s. A full `.ci/run` of the tree as it stands, in a clean clone, took 59.6 minutes (22,100 CPU seconds) and passed, on an 8-core machine that also ran equal-count cases at the lowest priority. The longest single jobs left are the top-level cases `ring_index_wrap` and `cycles_prime_ops`, of 28 and 23 minutes in a loaded `.ci/run` (`make test-top-long`), which CI now starts first. The tests under the simulator and the coverage runs under Verilator run the same cases twice, and they cannot share a build, because the simulator counts no line or branch coverage |
-| The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps; it was checked on a small prime-order curve by a script that is not kept, and the tail costs about 67 x 9 extra products a job |
+| The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
 | The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521; a curve-table constant would remove them |
 | A prime input point with x = 0 runs the XZ ladder for all L steps | the co-Z start needs x != 0; the choice is public, but such a job is slower than the others of its curve |
@@ -207,7 +209,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Values derived from keys lose their secret tag in arithmetic units | none of them is stored by any program, but the store refusal would not catch one |
 | Plain ECDH on a binary curve with h > 1 runs a second ladder for the subgroup check | about twice the cofactor-mode count |
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time); no target needs the quotient look-ahead, so it is not built |
-| Cover points `c_reads_8_in_flight`, `c_writes_8_in_flight` and `c_stall_b` are excluded in `dv/coverage/exclusions.txt` | the engine has at most 4 writes outstanding and never stalls B (Lanzhou-PKA Interface Specification, section Memory Port), so the last two cannot be reached. 8 reads in flight are reached by the top-level case `reads_in_flight` (`make test-top`), and its exclusion stays until `make coverage` has been run again |
+| Cover points `c_reads_8_in_flight` and `c_writes_4_in_flight` are no longer excluded, but `make coverage` has not been run since | the CURVE_LOAD and VERIFY cases of Lanzhou-PKA Top-Level Tests, section Memory Port Limits, reach 8 reads and `inflight_writes_max` 4 writes by the same count under the simulator. The stall of B is no longer a cover point, because the engine never stalls B, and an assertion of the wrapper checks that BREADY stays high instead |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
