@@ -529,7 +529,8 @@ after the last beat of an operand load, where a load burst that ends at a
 4 KiB boundary is taken as the first half of a split load. The read latency
 of the memory model is counted from the AR handshake to the first R beat, and
 the long latency is the 200 cycles of the interface specification, section
-Memory Port. They are listed in the table below.
+Memory Port. They are listed in the table below, and those marked long run
+in ``make test-top-long``.
 
 .. list-table::
    :header-rows: 1
@@ -559,12 +560,12 @@ Memory Port. They are listed in the table below.
        the record of the job before waits for its B response. Exactly 4
        writes are outstanding at most, and every result is checked against
        OpenSSL.
-   * - ``inflight_curve_load_latency``
+   * - ``inflight_curve_load_latency`` (long)
      - CURVE_LOAD of sect163k1 with each of the six values in turn across a
        boundary, 4 and 8 bytes into it. The lowest read latency that gives
        8 reads must be 6 cycles. Known issue: by the port handshakes it is 7
        or 8 cycles.
-   * - ``inflight_verify_latency``
+   * - ``inflight_verify_latency`` (long)
      - VERIFY on sect163k1 and P-256 with Qx, e and r across boundaries in
        three placements. The lowest read latency that gives 8 reads must be
        7 cycles. Known issue: it is 8 cycles in two placements of each curve.

@@ -360,7 +360,7 @@ LZP_TEST(inflight_writes_max, 2106) {
 // The lowest latency for 8 reads, 6 cycles for CURVE_LOAD with any one value
 // across a boundary, for each value of the block in turn, with the boundary 4
 // and 8 bytes into it.
-LZP_TEST(inflight_curve_load_latency, 2107) {
+LZP_LONG_TEST(inflight_curve_load_latency, 2107) {
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
   boot(bench);
   bench.setup_ring(0);
@@ -387,7 +387,7 @@ LZP_TEST(inflight_curve_load_latency, 2107) {
 
 // The lowest latency for 8 reads, 7 cycles for VERIFY with Qx, e and r across
 // boundaries, for three placements of the boundaries on two curves.
-LZP_TEST(inflight_verify_latency, 2108) {
+LZP_LONG_TEST(inflight_verify_latency, 2108) {
   boot(bench);
   bench.setup_ring(0);
   bench.load_curve(0, 0, lzp::Curve::named("sect163k1"));
