@@ -391,6 +391,7 @@ void AxiMemory::commit(uint64_t cycle) {
                                     cycle, 0, false});
     write_log.back().present_cycle = aw_present_cycle_;
     pending_aw_.push_back(aw_sampled_);
+    writes_peak = std::max(writes_peak, pending_aw_.size() + responses_.size());
   }
   if (w_fire_) {
     pending_w_data_.push_back(w_data_);

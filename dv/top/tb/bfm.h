@@ -187,7 +187,8 @@ class AxiMemory {
   std::vector<WriteBeat> write_beats;
   uint32_t aw_waited() const { return aw_presented_; }  // cycles the AW on offer has waited
   uint32_t w_waited() const { return w_presented_; }    // cycles the W beat on offer has waited
-  size_t reads_peak = 0;  // most reads outstanding since the test last cleared it
+  size_t reads_peak = 0;   // most reads outstanding since the test last cleared it
+  size_t writes_peak = 0;  // the same for writes
   uint64_t outstanding() const;
   int outstanding_id(int id) const;
   void clear_logs() {

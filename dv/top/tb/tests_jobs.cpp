@@ -864,6 +864,37 @@ LZP_TEST(cycles_pmul_sect571r1, 504) {
          std::to_string(Target));
 }
 
+// Two POINT_MUL jobs whose x result crosses a 4 KiB boundary, at a write
+// latency longer than a job, so that the second job's three store bursts
+// meet the first job's completion record. Four writes is the engine's bound.
+LZP_TEST(writes_in_flight, 1523) {
+  const lzp::Curve& curve = lzp::Curve::named("sect163k1");
+  boot_with_curve(bench, curve);
+  std::vector<Bn> scalars;
+  std::vector<lzp::Point> points;
+  std::vector<uint64_t> outs;
+  bench.step(50);
+  bench.memory.write_latency = 6000;
+  bench.memory.writes_peak = 0;
+  for (int i = 0; i < 2; ++i) {
+    points.push_back(subgroup_point(bench, curve));
+    scalars.push_back(random_scalar(bench, curve.n));
+    uint64_t in = place_point(bench, curve, points.back(), false, 0);
+    uint64_t scalar_address = place_scalar(bench, curve, scalars.back(), false, 0);
+    uint64_t region = bench.alloc(2 * curve.field_bytes + 8192);
+    outs.push_back(((region + 4095) & ~4095ull) + 4096 - 10);
+    bench.submit(0, point_mul(0, in, scalar_address, outs.back(), 0));
+  }
+  for (int i = 0; i < 2; ++i) {
+    auto result = bench.wait_job(0, 200000);
+    check_point_mul(bench, curve, result, scalars[i], points[i], outs[i], false);
+  }
+  bench.memory.write_latency = 10;
+  std::printf("  POINT_MUL pair at write latency 6000: %zu writes outstanding\n", bench.memory.writes_peak);
+  if (bench.memory.writes_peak != 4)
+    fail(std::to_string(bench.memory.writes_peak) + " writes outstanding, 4 expected");
+}
+
 LZP_TEST(cycles_constant_short, 502) { constant_time(bench, 8); }
 LZP_LONG_TEST(cycles_constant_200, 503) { constant_time(bench, 200); }
 
