@@ -425,6 +425,9 @@ The write bound follows from the programs. A job stores at most two adjacent
 operands at ``out0``, which cross at most one 4 KiB boundary and so take at
 most three bursts, and the job ends only when their B responses have arrived.
 Beside them only the completion record of the job before can be outstanding.
+All four are outstanding when that record's B response is still due as the
+three store bursts go out, as with two POINT_MUL jobs queued on one ring
+whose x result crosses a 4 KiB boundary, at a write latency longer than a job.
 
 BREADY is high in every cycle except while ``rst_ni`` is low and in the first
 cycle after its release, so the engine never stalls a B response. RREADY is

@@ -175,8 +175,8 @@ at the ports. VERIFY counts depend on the bits of u1 and u2.
 | sect283k1 | 9,250 | 11,953 | 17,646 | 30,360 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
 | sect571r1 | 35,849 | 41,086 | 70,212 | 112,055 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
 | P-256 | 47,823 | 50,274 | 47,878 | 48,942 | `make test-top` (VERIFY: `cycles_ecdsa_secp256r1`) |
-| P-384 | 146,673 | 150,283 | 146,770 | 178,792 | `make test-top-long` (`cycles_secp384r1`) |
-| P-521 | 389,877 | 394,691 | 390,134 | 524,716 | `make test-top-long` (`cycles_prime_ops`, `cycles_verify_secp521r1`) |
+| P-384 | 146,673 | 150,283 | 146,770 | 178,781 | `make test-top-long` (`cycles_secp384r1`) |
+| P-521 | 389,877 | 394,691 | 390,134 | 524,710 | `make test-top-long` (`cycles_prime_ops`, `cycles_verify_secp521r1`) |
 | secp128r2 | 20,050 | 21,350 | 38,550 | | `make test-const` |
 | Curve25519 (X25519) | | | 41,103 | | `make test-const` |
 
@@ -207,7 +207,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Values derived from keys lose their secret tag in arithmetic units | none of them is stored by any program, but the store refusal would not catch one |
 | Plain ECDH on a binary curve with h > 1 runs a second ladder for the subgroup check | about twice the cofactor-mode count |
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time); no target needs the quotient look-ahead, so it is not built |
-| Cover points `c_reads_8_in_flight`, `c_writes_8_in_flight` and `c_stall_b` are excluded in `dv/coverage/exclusions.txt` | the engine has at most 4 writes outstanding and never stalls B (Lanzhou-PKA Interface Specification, section Memory Port), so the last two cannot be reached. 8 reads in flight are reached by the top-level case `reads_in_flight` (`make test-top`), and its exclusion stays until `make coverage` has been run again |
+| Cover points `c_reads_8_in_flight`, `c_writes_8_in_flight` and `c_stall_b` are excluded in `dv/coverage/exclusions.txt` | the engine has at most 4 writes outstanding and never stalls B (Lanzhou-PKA Interface Specification, section Memory Port), so the last two cannot be reached. The top-level cases `reads_in_flight` and `writes_in_flight` (`make test-top`) reach 8 reads and 4 writes, and the exclusion of `c_reads_8_in_flight` stays until `make coverage` has been run again |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
