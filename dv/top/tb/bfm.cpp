@@ -391,6 +391,7 @@ void AxiMemory::commit(uint64_t cycle) {
                                     cycle, 0, false});
     write_log.back().present_cycle = aw_present_cycle_;
     pending_aw_.push_back(aw_sampled_);
+    writes_peak = std::max(writes_peak, pending_aw_.size() + responses_.size());
   }
   if (w_fire_) {
     pending_w_data_.push_back(w_data_);
@@ -412,6 +413,7 @@ void AxiMemory::commit(uint64_t cycle) {
     ar_sampled_.due = cycle + read_latency;
     read_log.push_back(ReadRecord{ar_sampled_.address, end, ar_sampled_.id, cycle});
     reads_.push_back(ar_sampled_);
+    reads_peak = std::max(reads_peak, reads_.size());
   }
   if (r_fire_) {
     Burst& burst = reads_[read_current_];
