@@ -207,7 +207,9 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
     } else {
       defer("memory port: read with an unused ID", where);
     }
-    if (count(reads_, -1) >= 8) defer("memory port: more than 8 reads outstanding", where);
+    // a read that ends in this cycle no longer counts
+    bool read_ends = r_fire_ && read_current_ >= 0 && reads_[read_current_].beat == reads_[read_current_].length;
+    if (count(reads_, -1) - (read_ends ? 1 : 0) >= 8) defer("memory port: more than 8 reads outstanding", where);
     return;
   }
   if (burst.id == 2) {
@@ -218,7 +220,8 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
   } else {
     defer("memory port: write with an unused ID", where);
   }
-  if (count(pending_aw_, -1) + count(responses_, -1) >= 4) defer("memory port: more than 4 writes outstanding", where);
+  if (count(pending_aw_, -1) + count(responses_, -1) - (b_fire_ ? 1 : 0) >= 4)
+    defer("memory port: more than 4 writes outstanding", where);
 }
 
 int AxiMemory::pick(std::deque<Burst>& queue, uint64_t cycle) {
