@@ -560,6 +560,13 @@ in ``make test-top-long``.
        the record of the job before waits for its B response. Exactly 4
        writes are outstanding at most, and every result is checked against
        OpenSSL.
+   * - ``reads_in_flight``, ``writes_in_flight``
+     - CURVE_LOAD and VERIFY of sect163k1 at several read latencies, inside
+       pages and across boundaries, and two queued POINT_MUL jobs at 6,000
+       cycles of write latency, judged by the memory model's own peak
+       counters. These count a read whose last beat is taken in the same
+       cycle as a new AR together with it, so they see 8 reads one cycle of
+       latency earlier than the handshake count.
    * - ``inflight_curve_load_latency`` (long)
      - CURVE_LOAD of sect163k1 with each of the six values in turn across a
        boundary, 4 and 8 bytes into it. The lowest read latency that gives
