@@ -517,6 +517,66 @@ fail when any two jobs differ in their count.
 ``cycles_ecdh_keygen_secp521r1`` (long) print the counts of programs that
 have no target and check only their results.
 
+Memory Port Limits
+------------------
+
+The cases below count the reads and writes outstanding from the port
+handshakes, as the wrapper's counters do: a read from its AR handshake to its
+last R beat, a write from its AW handshake to its B response. A read whose
+last beat is taken in the same cycle as a new AR is not counted with it. Every
+case fails at once on a ninth read, a fifth write, or RREADY high in the cycle
+after the last beat of an operand load, where a load burst that ends at a
+4 KiB boundary is taken as the first half of a split load. The read latency
+of the memory model is counted from the AR handshake to the first R beat, and
+the long latency is the 200 cycles of the interface specification, section
+Memory Port. They are listed in the table below, and those marked long run
+in ``make test-top-long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``inflight_curve_load_prime``, ``inflight_curve_load_binary``
+     - CURVE_LOAD of secp128r2 and of sect283k1 at 200 cycles of read
+       latency, each job alone on the port. The block inside one page gives
+       exactly 7 reads outstanding at most, and with b (prime) or Gy (binary)
+       across a 4 KiB boundary exactly 8.
+   * - ``inflight_verify_prime``, ``inflight_verify_binary``
+     - VERIFY of a signature made by the engine's SIGN, on P-256 and
+       sect283k1 at 200 cycles. Operands inside pages give exactly 5 reads,
+       and Qx, e and r across boundaries exactly 8, for a good signature and
+       for one with r changed (VERIFY_FAIL).
+   * - ``inflight_other_programs``
+     - POINT_MUL, ECDH, KEYGEN, SIGN and VALIDATE on sect163k1 and secp128r2,
+       and X25519, each alone at 200 cycles of read and write latency with
+       nothing across a boundary, give 1 to 3 reads. The same programs in
+       queued pairs, with every operand and result across a boundary, are
+       held to the limits of 8 reads and 4 writes only.
+   * - ``inflight_writes_max``
+     - Four POINT_MUL jobs of sect163k1 queued at 5,000 cycles of write
+       latency, each storing its point across a boundary (three bursts) while
+       the record of the job before waits for its B response. Exactly 4
+       writes are outstanding at most, and every result is checked against
+       OpenSSL.
+   * - ``reads_in_flight``, ``writes_in_flight``
+     - CURVE_LOAD and VERIFY of sect163k1 at several read latencies, inside
+       pages and across boundaries, and two queued POINT_MUL jobs at 6,000
+       cycles of write latency, judged by the memory model's own peak
+       counters. These count a read whose last beat is taken in the same
+       cycle as a new AR together with it, so they see 8 reads one cycle of
+       latency earlier than the handshake count.
+   * - ``inflight_curve_load_latency`` (long)
+     - CURVE_LOAD of sect163k1 with each of the six values in turn across a
+       boundary, 4 and 8 bytes into it. The lowest read latency that gives
+       8 reads must be 6 cycles. Known issue: by the port handshakes it is 7
+       or 8 cycles.
+   * - ``inflight_verify_latency`` (long)
+     - VERIFY on sect163k1 and P-256 with Qx, e and r across boundaries in
+       three placements. The lowest read latency that gives 8 reads must be
+       7 cycles. Known issue: it is 8 cycles in two placements of each curve.
+
 Interface Rules
 ---------------
 
@@ -788,6 +848,59 @@ ring's job is caught only through that job's results and the port scans.
 CURVE_LOAD that passes, X25519, bus errors and halts are left out of the
 scenario.
 
+Model Checks
+============
+
+Co-Z Hand-Over
+--------------
+
+Prime curves whose order is prime to 6 run the co-Z ladder for L - 67 steps
+and the complete XZ ladder for the last 67. The architecture argues that
+every exceptional case of the co-Z formulas falls in the XZ part.
+``make test-coz-ladder`` checks that argument on the model's own copy of the
+two ladders (``dv/top/model/ladder.cpp``), which follows the step tables, the
+set-up, the hand-over and the y-recovery of the architecture step for step,
+on fields below 2^31. No RTL is involved.
+
+The curves are written by ``dv/top/model/check/gen_coz_curves.py``
+(``make coz-curves``) into ``dv/tests/cases/coz_curves.txt``. The check
+confirms that p and n are prime, n is prime to 6, the curve is not singular,
+G lies on it with x_G != 0, n*G = O and the point count equals n (h = 1)
+before it uses a curve. The curves are listed in the table below.
+
+=============  ======  =======  ======  =======  ===  ==========
+Curve          p       a        n       bits(n)  L    Co-Z steps
+=============  ======  =======  ======  =======  ===  ==========
+c12            3,001   1        3,067   12       76   9
+c14m3          12,007  p - 3    11,969  14       78   11
+c16low         32,503  1        32,783  16       80   13
+c17fermat      65,521  10       65,537  17       81   14
+=============  ======  =======  ======  =======  ===  ==========
+
+n of c16low lies just above 2^15, and n of c17fermat is 2^16 + 1, where the
+bound j < 2^(bits(n) - 2) <= (n - 1)/2 is tightest.
+
+Every scalar k in [0, n) runs with each of six blinding words (0, 1,
+2^64 - 1 and three from a fixed seed), each run with its own field draw from
+the same seed. The scalar is lowered by T = 2^L mod n and blinded as
+s = ((k - T) mod n) + r*n. A curve and blinding word pass when every run
+meets the rules below.
+
+* The final pair is kG and (k + 1)G (Z = 0 for O), and the recovered point
+  equals kG from double-and-add.
+* No co-Z step starts from a state with Q = R (2j + 1 = 0 mod n) or produces
+  O (j = 0 or n - 1 mod n).
+* After every co-Z step, the hand-over formula applied to the state gives
+  x(jG) and x((j + 1)G), and the scale S is nonzero.
+
+A last check per curve finds the smallest co-Z step count at which some k
+and some 64-bit r can meet an exceptional case, from the range that the top
+bits of s take, and fails when that count is L - 67 or less. It is L - 65 on
+every listed curve, so the co-Z part could run one step more than it does.
+The model then runs the k and r found with the hand-over after L - 65 co-Z
+steps and prints that the result is wrong. The last line is
+``coz_ladder: N passed, M failed``, and the run takes about 25 seconds.
+
 Cover Points
 ============
 
@@ -829,8 +942,8 @@ table below.
        (up to 32 bytes) and long operands, for jobs that end OK.
    * - Memory port
      - Ports
-     - 8 reads and 8 writes in flight, a stall on each of the five channels,
-       SLVERR and DECERR on each traffic class.
+     - 8 reads and 4 writes in flight, a stall on the AW, W, AR and R
+       channels, SLVERR and DECERR on each traffic class.
    * - Register port
      - Ports
      - B and R held by the host.
@@ -852,8 +965,9 @@ The abort and reset classes are judged by the bench when the CTRL write is
 issued, from the transfers outstanding on the memory port and the ring's
 jobs, so a transfer of another ring can be counted for the ring.
 
-Three points are excluded because no case reaches them: 8 reads and 8 writes
-in flight, and a B response stalled by the engine. A probe at 200 cycles of
-memory latency saw at most 4 reads and 2 writes outstanding, and the engine
-held BREADY high in every case, so these may be out of the engine's reach.
-The reasons are given in the exclusion list.
+No point is excluded. 8 reads in flight are reached by the CURVE_LOAD and
+VERIFY cases of section Memory Port Limits and 4 writes by
+``inflight_writes_max``. The engine never stalls a B response, so the
+wrapper asserts BREADY high in every cycle out of reset but the first one
+after its release (``a_b_ready_high``), in every case, instead of covering
+a stall of B.
