@@ -210,7 +210,7 @@ RN_BLIND has read it. T is formed by L modular doublings of 1 in the ALU's n
 context. Every co-Z curve has h = 1, because the table accepts the cofactors
 1, 2, 4 and 8 only, so n stands for h*n here.
 
-The co-Z formulas fail when a step starts from Q = -R (2j + 1 = 0 mod n) or
+The co-Z formulas fail when a step starts from Q = R (2j + 1 = 0 mod n) or
 produces O (j = 0 or -1 mod n). After t steps j is below 2^(t + 1), and the
 co-Z part runs L - 67 = bits(n) - 3 steps, so j stays below
 2^(bits(n) - 2) < (n - 1)/2 whatever k and r are. Every exceptional case

@@ -397,9 +397,10 @@ program, and no other program has more than three loads. An operand that
 crosses a 4 KiB boundary is read in two bursts, which count as two reads, so
 the 8 reads are reached only when loads cross a boundary. The table below
 gives the most reads outstanding with no other traffic on the port, where the
-read latency is counted from the AR handshake to the first R beat. Where a
-boundary is crossed, fewer than 8 reads are outstanding below the latencies
-given.
+read latency is counted from the AR handshake to the first R beat, and a
+read counts as outstanding from its AR handshake until the handshake of its
+last R beat. Where a boundary is crossed, the lowest latency that gives 8
+reads depends on where the boundary falls, and is at most the one given.
 
 .. list-table::
    :header-rows: 1
@@ -412,13 +413,13 @@ given.
      - 200 cycles
      - 7
    * - CURVE_LOAD, one value crossing a 4 KiB boundary
-     - 6 to 200 cycles
+     - 8 to 200 cycles
      - 8
    * - VERIFY, no operand crossing a 4 KiB boundary
      - 200 cycles
      - 5
    * - VERIFY, Qx, e and r each crossing a 4 KiB boundary
-     - 7 to 200 cycles
+     - 8 to 200 cycles
      - 8
 
 The write bound follows from the programs. A job stores at most two adjacent

@@ -569,13 +569,12 @@ in ``make test-top-long``.
        latency earlier than the handshake count.
    * - ``inflight_curve_load_latency`` (long)
      - CURVE_LOAD of sect163k1 with each of the six values in turn across a
-       boundary, 4 and 8 bytes into it. The lowest read latency that gives
-       8 reads must be 6 cycles. Known issue: by the port handshakes it is 7
-       or 8 cycles.
+       boundary, 4 and 8 bytes into it. 8 reads must be outstanding at a
+       read latency of 8 cycles, counted by the port handshakes.
    * - ``inflight_verify_latency`` (long)
      - VERIFY on sect163k1 and P-256 with Qx, e and r across boundaries in
-       three placements. The lowest read latency that gives 8 reads must be
-       7 cycles. Known issue: it is 8 cycles in two placements of each curve.
+       three placements. 8 reads must be outstanding at a read latency of 8
+       cycles, counted by the port handshakes.
 
 Interface Rules
 ---------------

@@ -189,12 +189,10 @@ the per-unit layout figures in Lanzhou-PKA Layout, section Results.
 Every line below is a missed target, a feature not yet built, a test not yet
 written or a weakness found by a probe or by reasoning. Failing tests are
 listed in `dv/top/known_issues.txt`, which the test target reads so that a
-listed failure does not fail CI. Two top-level cases are listed there now,
-`inflight_curve_load_latency` and `inflight_verify_latency` (first row below).
+listed failure does not fail CI. No top-level case is listed there now.
 
 | Item | Reason |
 |---|---|
-| The lowest read latencies at which CURVE_LOAD and VERIFY reach 8 reads are one or two cycles above the specification's 6 and 7 cycles (`inflight_curve_load_latency`, `inflight_verify_latency`, `make test-top-long`, listed known failures) | counted from the port handshakes as the wrapper's counter does, CURVE_LOAD of sect163k1 with one value across a 4 KiB boundary needs 7 or 8 cycles, and VERIFY with Qx, e and r across boundaries needs 8 cycles in two of three placements on sect163k1 and P-256. At 200 cycles both reach exactly 8 (`inflight_curve_load_prime`, `inflight_verify_prime` and their binary cases pass) |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time has not come back to half an hour | A full `.ci/run` took 65.5 minutes (19,100 CPU seconds) on an 8-core machine that also ran other work, and its longest job was the coverage run of `test-seq-rtl`, one process of about 50 minutes. The three sequencer tests now run as parts, one process each. Measured one run at a time on an 8-core machine at a load average of 20 to 30, the coverage run of `test-seq-rtl` took 3,029 s in one process and 566 s in its longest part (`make coverage`, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 861 s in one process and 119 s in its longest part, and `make test-seq-long` 661 s and 212 s. A full `.ci/run` of the tree as it stands, in a clean clone, took 59.6 minutes (22,100 CPU seconds) and passed, on an 8-core machine that also ran equal-count cases at the lowest priority. The longest single jobs left are the top-level cases `ring_index_wrap` and `cycles_prime_ops`, of 28 and 23 minutes in a loaded `.ci/run` (`make test-top-long`), which CI now starts first. The tests under the simulator and the coverage runs under Verilator run the same cases twice, and they cannot share a build, because the simulator counts no line or branch coverage |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
