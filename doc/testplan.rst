@@ -16,8 +16,9 @@ AXI4-Lite host, an AXI4 memory with programmable latency, backpressure and
 error injection, the entropy source and the secure key port. Expected values
 come from the transaction-level reference model, written from the interface
 specification, and from OpenSSL's libcrypto for points, shared secrets and
-signatures. Random tests run on fixed seeds. Every test also runs from random
-initial state with assertions on.
+signatures. Every case runs on a fixed seed of its own, and the testbench
+refuses to list or run its cases when two of them share a seed. Every test
+also runs from random initial state with assertions on.
 
 The cases named below are those of ``dv/top/tb/tests_*.cpp``, listed by
 ``lzp_top_tb +list=all``. A row that no case implements says so. Cases that

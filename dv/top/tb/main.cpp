@@ -17,6 +17,21 @@ std::map<std::string, TestCase>& registry() {
   return cases;
 }
 
+std::vector<std::string>& registry_errors() {
+  static std::vector<std::string> errors;
+  return errors;
+}
+
+Register::Register(const char* name, uint64_t seed, Group group, std::function<void(Bench&)> body) {
+  auto& cases = registry();
+  if (cases.count(name)) registry_errors().push_back(std::string("case ") + name + " registered twice");
+  for (const auto& entry : cases)
+    if (entry.second.seed == seed)
+      registry_errors().push_back("seed " + std::to_string(seed) + " of " + name + " is also the seed of " +
+                                  entry.first);
+  cases[name] = TestCase{std::move(body), seed, group};
+}
+
 }  // namespace tb
 
 namespace {
@@ -33,6 +48,15 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
+
+  // one name and one seed per case
+  if (!tb::registry_errors().empty()) {
+    for (const auto& error : tb::registry_errors()) std::fprintf(stderr, "registry: %s\n", error.c_str());
+    // a case list goes to stdout, so only a run prints its verdict there
+    std::string name = plusarg(context.get(), "test");
+    if (!name.empty()) std::printf("FAIL %s: two cases share a name or a seed\n", name.c_str());
+    return 1;
+  }
 
   // case lists for the make fragment
   std::string list = plusarg(context.get(), "list");

@@ -7,6 +7,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "bench.h"
 
@@ -24,10 +25,12 @@ struct TestCase {
 
 std::map<std::string, TestCase>& registry();
 
+// A name or seed given twice is kept here, and main() then refuses to list or
+// run any case, so that every case keeps a seed of its own.
+std::vector<std::string>& registry_errors();
+
 struct Register {
-  Register(const char* name, uint64_t seed, Group group, std::function<void(Bench&)> body) {
-    registry()[name] = TestCase{std::move(body), seed, group};
-  }
+  Register(const char* name, uint64_t seed, Group group, std::function<void(Bench&)> body);
 };
 
 #define LZP_TEST(name, seed) \

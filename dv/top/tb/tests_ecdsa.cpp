@@ -285,7 +285,7 @@ LZP_TEST(verify_openssl_signatures, 706) {
 // A public key of order 2 on sect163k1 lets a forger pick u1 so that u2 is
 // even, u2*Q = O and u1*G + u2*Q = R. The input checks must refuse the key
 // before the comparison can accept such a signature.
-LZP_TEST(verify_small_order_key, 708) {
+LZP_TEST(verify_small_order_key, 710) {
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
   boot_with_curve(bench, curve);
   int S = curve.scalar_bytes;

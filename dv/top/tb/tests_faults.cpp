@@ -302,19 +302,19 @@ void fault_keygen_foreign_slot(Bench& bench) {
 // Cases
 // =============================================================================
 
-LZP_FAULT_TEST(fault_pmul_sect163k1, 1001) { fault_flow(bench, {"sect163k1", lzp::OpPointMul, true, RegFile, 5}); }
+LZP_FAULT_TEST(fault_pmul_sect163k1, 1061) { fault_flow(bench, {"sect163k1", lzp::OpPointMul, true, RegFile, 5}); }
 
 // Plain ECDH on a curve with h = 2 runs the order check of the peer point
 // first, a ladder of its own, so the injection goes into the second ladder.
-LZP_FAULT_TEST(fault_ecdh_sect163k1, 1002) { fault_flow(bench, {"sect163k1", lzp::OpEcdh, false, Gf2mul, 7, 75}); }
-LZP_FAULT_TEST(fault_sign_sect163k1, 1003) { fault_flow(bench, {"sect163k1", lzp::OpSign, false, RegFile, 3}); }
-LZP_FAULT_TEST(fault_keygen_sect163k1, 1004) { fault_flow(bench, {"sect163k1", lzp::OpKeygen, false, Gf2mul, 11}); }
+LZP_FAULT_TEST(fault_ecdh_sect163k1, 1062) { fault_flow(bench, {"sect163k1", lzp::OpEcdh, false, Gf2mul, 7, 75}); }
+LZP_FAULT_TEST(fault_sign_sect163k1, 1063) { fault_flow(bench, {"sect163k1", lzp::OpSign, false, RegFile, 3}); }
+LZP_FAULT_TEST(fault_keygen_sect163k1, 1064) { fault_flow(bench, {"sect163k1", lzp::OpKeygen, false, Gf2mul, 11}); }
 LZP_FAULT_TEST(fault_keygen_foreign_slot, 1018) { fault_keygen_foreign_slot(bench); }
 
 // The cases on P-256 and X25519 take about a million cycles together, so
 // they run with the long cases and stay out of the coverage runs.
-LZP_FAULT_LONG_TEST(fault_pmul_secp256r1, 1005) { fault_flow(bench, {"secp256r1", lzp::OpPointMul, false, Alu, 9}); }
-LZP_FAULT_LONG_TEST(fault_ecdh_secp256r1, 1006) { fault_flow(bench, {"secp256r1", lzp::OpEcdh, false, Gfpmul, 4}); }
+LZP_FAULT_LONG_TEST(fault_pmul_secp256r1, 1065) { fault_flow(bench, {"secp256r1", lzp::OpPointMul, false, Alu, 9}); }
+LZP_FAULT_LONG_TEST(fault_ecdh_secp256r1, 1066) { fault_flow(bench, {"secp256r1", lzp::OpEcdh, false, Gfpmul, 4}); }
 LZP_FAULT_LONG_TEST(fault_sign_secp256r1, 1007) { fault_flow(bench, {"secp256r1", lzp::OpSign, false, RegFile, 6}); }
 LZP_FAULT_LONG_TEST(fault_keygen_secp256r1, 1008) { fault_flow(bench, {"secp256r1", lzp::OpKeygen, false, RegFile, 2}); }
 LZP_FAULT_LONG_TEST(fault_x25519_slot, 1009) { fault_flow(bench, {nullptr, lzp::OpX25519, true, Gfpmul, 8}); }

@@ -451,17 +451,17 @@ class StoreSweep {
 
 }  // namespace
 
-LZP_TEST(key_zeroize_store_ecdh, 1501) {
+LZP_TEST(key_zeroize_store_ecdh, 1531) {
   StoreSweep sweep(bench, lzp::OpEcdh, 0);
   sweep.sweep();
 }
 
-LZP_TEST(key_zeroize_store_ecdh_w_stall, 1502) {
+LZP_TEST(key_zeroize_store_ecdh_w_stall, 1532) {
   StoreSweep sweep(bench, lzp::OpEcdh, 3);
   sweep.sweep();
 }
 
-LZP_TEST(key_zeroize_store_sign, 1503) {
+LZP_TEST(key_zeroize_store_sign, 1533) {
   StoreSweep sweep(bench, lzp::OpSign, 0);
   sweep.sweep();
 }
@@ -813,7 +813,7 @@ LZP_TEST(entropy_abort_before_timeout, 1510) {
 // A ring reset while the ring's record write waits for AWREADY, for WREADY
 // and for its B response. The write completes and its record can land, but
 // CPL_PROD reads 0 after the reset, and the ring works once enabled again.
-LZP_TEST(ring_reset_record_in_flight, 1511) {
+LZP_TEST(ring_reset_record_in_flight, 1534) {
   const int ring = 3;
   boot(bench);
   bench.setup_ring(ring, 2);
@@ -1147,12 +1147,12 @@ class LoadInUse {
 
 }  // namespace
 
-LZP_TEST(key_load_in_use_early_last, 1512) {
+LZP_TEST(key_load_in_use_early_last, 1535) {
   LoadInUse cases(bench);
   cases.run(LoadEnd::EarlyLast);
 }
 
-LZP_TEST(key_load_in_use_overrun, 1513) {
+LZP_TEST(key_load_in_use_overrun, 1536) {
   LoadInUse cases(bench);
   cases.run(LoadEnd::Overrun);
 }

@@ -134,7 +134,7 @@ void ladder_after_reset(Bench& bench, const LadderSetup& setup) {
 // Cases
 // =============================================================================
 
-LZP_TEST(reset_during_ladder, 1101) {
+LZP_TEST(reset_during_ladder, 1071) {
   LadderSetup setup = ladder_setup(bench);
   bench.submit(0, point_mul(0, setup.in, 0, setup.out, lzp::FlagKeyInSlot, 1));
   bench.step(1500);
@@ -146,7 +146,7 @@ LZP_TEST(reset_during_ladder, 1101) {
   ladder_after_reset(bench, setup);
 }
 
-LZP_TEST(reset_during_write_burst, 1102) {
+LZP_TEST(reset_during_write_burst, 1072) {
   LadderSetup setup = ladder_setup(bench);
   bench.memory.ready_chance = 20;
   bench.submit(0, point_mul(0, setup.in, 0, setup.out, lzp::FlagKeyInSlot, 1));
@@ -163,7 +163,7 @@ LZP_TEST(reset_during_write_burst, 1102) {
   ladder_after_reset(bench, setup);
 }
 
-LZP_TEST(reset_during_fetch, 1103) {
+LZP_TEST(reset_during_fetch, 1073) {
   boot(bench);
   bench.setup_ring(0);
   bench.memory.read_latency = 400;
@@ -175,7 +175,7 @@ LZP_TEST(reset_during_fetch, 1103) {
   reset_and_probe(bench, "reset during a descriptor fetch");
 }
 
-LZP_TEST(reset_during_secure_load, 1104) {
+LZP_TEST(reset_during_secure_load, 1074) {
   boot(bench);
   bench.skey.gap_chance = 60;
   KeyLoad load{};
