@@ -504,7 +504,8 @@ trace of the same test (``SEQ_DEBUG=1 make test-seq-rtl SEQ_ARGS=+verify``).
 
 The top-level testbench measures the counts below at the ports, from the
 doorbell write to the completion record, with ``make test-top-long``
-(``cycles_prime_ops``). The SIGN targets are checked by
+(``cycles_prime_ops_secp256r1``, ``cycles_prime_ops_secp384r1`` and
+``cycles_prime_ops_secp521r1``). The SIGN targets are checked by
 ``cycles_ecdsa_secp256r1`` (``make test-top``) and ``cycles_sign_secp521r1``
 (``make test-top-long``), which measure the same SIGN counts.
 

@@ -516,7 +516,10 @@ fail when any two jobs differ in their count.
 ``cycles_verify_binary``, ``cycles_ecdh_keygen_secp256r1``,
 ``cycles_secp384r1`` (long), ``cycles_verify_secp521r1`` (long) and
 ``cycles_ecdh_keygen_secp521r1`` (long) print the counts of programs that
-have no target and check only their results.
+have no target and check only their results. ``cycles_prime_ops_secp256r1``,
+``cycles_prime_ops_secp384r1`` and ``cycles_prime_ops_secp521r1`` (long)
+print the SIGN, plain ECDH and KEYGEN counts of their curve and check each
+result against OpenSSL.
 
 Interface Rules
 ---------------
@@ -664,9 +667,19 @@ model, OpenSSL or RFC 7748. They are listed in the table below.
    * - ``key_secure_response_timing``
      - REFUSED and an early-ended ABORTED load are answered in the cycle after
        their ending beat, and an OK load one cycle later.
-   * - ``ring_index_wrap`` (long)
-     - 65,576 jobs on a ring of 4,096 entries, so that all four indices wrap,
-       with the entry and phase of every record checked.
+   * - ``ring_index_wrap_1`` (long)
+     - Jobs 0 to 28,671 of a run of 65,576 jobs on a ring of 4,096 entries,
+       with the entry and phase of every record checked, and all four indices
+       read at the end.
+   * - ``ring_index_wrap_2`` (long)
+     - Indices 0 to 28,671 passed by abort flushes of 4,096 descriptors, each
+       record checked as ABORTED and the four indices read after them. Then
+       jobs 28,672 to 49,151 as in ``ring_index_wrap_1``.
+   * - ``ring_index_wrap_3`` (long)
+     - Indices 0 to 49,151 passed by flushes as in ``ring_index_wrap_2``, then
+       jobs 49,152 to 65,575, so that all four indices wrap, with the entry
+       and phase of every record checked and the indices read after the
+       wrap.
 
 Random Stress
 =============

@@ -315,7 +315,7 @@ uint64_t Bench::alloc(size_t bytes, int misalign) {
   return address;
 }
 
-void Bench::submit(int ring, const lzp::Descriptor& desc) {
+void Bench::submit(int ring, const lzp::Descriptor& desc, bool ring_doorbell) {
   lzp::RingState& state = model.rings[ring];
   PendingJob job;
   job.ring = ring;
@@ -333,9 +333,18 @@ void Bench::submit(int ring, const lzp::Descriptor& desc) {
   job.entropy_before = entropy.consumed;
   job.write_log_start = memory.write_log.size();
   ++state.prod;
-  if (write(reg::ring(ring, reg::Prod), state.prod) != lzp::RespOkay) fail("doorbell write refused");
-  job.doorbell_cycle = axil.last_write().response_cycle;
+  if (ring_doorbell) {
+    if (write(reg::ring(ring, reg::Prod), state.prod) != lzp::RespOkay) fail("doorbell write refused");
+    job.doorbell_cycle = axil.last_write().response_cycle;
+  }
   pending.push_back(job);
+}
+
+// one PROD write for every descriptor submitted since the last one
+void Bench::doorbell(int ring) {
+  if (write(reg::ring(ring, reg::Prod), model.rings[ring].prod) != lzp::RespOkay) fail("doorbell write refused");
+  for (auto& job : pending)
+    if (job.ring == ring && !job.doorbell_cycle) job.doorbell_cycle = axil.last_write().response_cycle;
 }
 
 JobResult Bench::wait_job(int ring, uint64_t limit) {

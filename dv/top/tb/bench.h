@@ -89,7 +89,7 @@ struct PendingJob {
   uint16_t index;
   lzp::Descriptor desc;
   lzp::Expected expected;
-  uint64_t doorbell_cycle;
+  uint64_t doorbell_cycle = 0;
   uint64_t entropy_before;
   size_t write_log_start;
   std::vector<std::pair<uint64_t, uint64_t>> outputs;
@@ -129,7 +129,8 @@ class Bench {
   // rings and jobs
   void setup_ring(int ring, int log2size = 4, int weight = 0, bool enable = true);
   uint64_t alloc(size_t bytes, int misalign = 0);
-  void submit(int ring, const lzp::Descriptor& desc);
+  void submit(int ring, const lzp::Descriptor& desc, bool ring_doorbell = true);
+  void doorbell(int ring);
   JobResult wait_job(int ring, uint64_t limit = 200000);
   JobResult run(int ring, const lzp::Descriptor& desc, uint64_t limit = 200000);
   void load_curve(int ring, int entry, const lzp::Curve& curve, int expected_status = lzp::StOk);

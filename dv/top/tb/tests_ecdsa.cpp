@@ -195,49 +195,51 @@ static void ecdsa_cycles(Bench& bench, const char* name, uint64_t sign_target, u
 LZP_TEST(cycles_ecdsa_secp256r1, 707) { ecdsa_cycles(bench, "secp256r1", 70000, 90000); }
 LZP_LONG_TEST(cycles_sign_secp521r1, 708) { ecdsa_cycles(bench, "secp521r1", 550000, 0); }
 
-// SIGN, plain ECDH and KEYGEN cycles at the ports on the co-Z curves, printed
+// SIGN, plain ECDH and KEYGEN cycles at the ports on a co-Z curve, printed
 // for the measured figures and checked against OpenSSL.
-LZP_LONG_TEST(cycles_prime_ops, 709) {
-  for (const char* name : {"secp256r1", "secp384r1", "secp521r1"}) {
-    const lzp::Curve& curve = lzp::Curve::named(name);
-    boot_with_curve(bench, curve);
-    int F = curve.field_bytes;
-    int S = curve.scalar_bytes;
+static void prime_ops_cycles(Bench& bench, const char* name) {
+  const lzp::Curve& curve = lzp::Curve::named(name);
+  boot_with_curve(bench, curve);
+  int F = curve.field_bytes;
+  int S = curve.scalar_bytes;
 
-    Bn key = random_scalar(bench, curve.n);
-    bench.key_window(0, 2, key);
-    Bn digest = random_digest(bench, curve);
-    uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
-    uint64_t out = bench.alloc(2 * S);
-    bench.step(50);
-    auto result = bench.run(0, sign(0, 2, digest_address, out, 0), 2000000);
-    lzp::Point public_key = curve.mul(key, curve.generator());
-    if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
-      fail(std::string(name) + ": OpenSSL rejects the signature");
-    uint64_t sign_cycles = result.port_cycles();
+  Bn key = random_scalar(bench, curve.n);
+  bench.key_window(0, 2, key);
+  Bn digest = random_digest(bench, curve);
+  uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
+  uint64_t out = bench.alloc(2 * S);
+  bench.step(50);
+  auto result = bench.run(0, sign(0, 2, digest_address, out, 0), 2000000);
+  lzp::Point public_key = curve.mul(key, curve.generator());
+  if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
+    fail(std::string(name) + ": OpenSSL rejects the signature");
+  uint64_t sign_cycles = result.port_cycles();
 
-    lzp::Point peer = subgroup_point(bench, curve);
-    uint64_t in = place_point(bench, curve, peer, false, 0);
-    uint64_t shared = bench.alloc(F);
-    bench.step(50);
-    result = bench.run(0, ecdh(0, in, shared, 0, 2), 2000000);
-    check_ecdh(bench, curve, result, key, peer, false, shared, false);
-    uint64_t ecdh_cycles = result.port_cycles();
+  lzp::Point peer = subgroup_point(bench, curve);
+  uint64_t in = place_point(bench, curve, peer, false, 0);
+  uint64_t shared = bench.alloc(F);
+  bench.step(50);
+  result = bench.run(0, ecdh(0, in, shared, 0, 2), 2000000);
+  check_ecdh(bench, curve, result, key, peer, false, shared, false);
+  uint64_t ecdh_cycles = result.port_cycles();
 
-    uint64_t pair = bench.alloc(2 * F);
-    bench.step(50);
-    result = bench.run(0, keygen(0, 4, pair, 0), 2000000);
-    auto raw = bench.memory.read(pair, 2 * F);
-    lzp::Point seen = lzp::Point::at(Bn::from_bytes(raw.data(), F, false), Bn::from_bytes(raw.data() + F, F, false));
-    if (!(seen == curve.openssl_mul(result.expected.key, curve.generator())))
-      fail(std::string(name) + ": KEYGEN public key differs from OpenSSL's d*G");
-    uint64_t keygen_cycles = result.port_cycles();
+  uint64_t pair = bench.alloc(2 * F);
+  bench.step(50);
+  result = bench.run(0, keygen(0, 4, pair, 0), 2000000);
+  auto raw = bench.memory.read(pair, 2 * F);
+  lzp::Point seen = lzp::Point::at(Bn::from_bytes(raw.data(), F, false), Bn::from_bytes(raw.data() + F, F, false));
+  if (!(seen == curve.openssl_mul(result.expected.key, curve.generator())))
+    fail(std::string(name) + ": KEYGEN public key differs from OpenSSL's d*G");
+  uint64_t keygen_cycles = result.port_cycles();
 
-    std::printf("  %s cycles at the ports: SIGN %llu, ECDH %llu, KEYGEN %llu\n", name,
-                static_cast<unsigned long long>(sign_cycles), static_cast<unsigned long long>(ecdh_cycles),
-                static_cast<unsigned long long>(keygen_cycles));
-  }
+  std::printf("  %s cycles at the ports: SIGN %llu, ECDH %llu, KEYGEN %llu\n", name,
+              static_cast<unsigned long long>(sign_cycles), static_cast<unsigned long long>(ecdh_cycles),
+              static_cast<unsigned long long>(keygen_cycles));
 }
+
+LZP_LONG_TEST(cycles_prime_ops_secp256r1, 709) { prime_ops_cycles(bench, "secp256r1"); }
+LZP_LONG_TEST(cycles_prime_ops_secp384r1, 711) { prime_ops_cycles(bench, "secp384r1"); }
+LZP_LONG_TEST(cycles_prime_ops_secp521r1, 712) { prime_ops_cycles(bench, "secp521r1"); }
 
 // Signatures made by OpenSSL, checked by the engine's VERIFY.
 LZP_TEST(verify_openssl_signatures, 706) {

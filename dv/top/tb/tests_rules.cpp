@@ -1294,20 +1294,54 @@ LZP_TEST(cpl_cons_ahead_of_cpl_prod, 1428) {
   bench.expect_read(reg::ring(2, reg::CplProd), 6, "CPL_PROD after six records", 0xFFFF);
 }
 
-// The 16-bit indices wrap, with entries and phases following them.
-LZP_LONG_TEST(ring_index_wrap, 1429) {
+// The 16-bit indices wrap, with entries and phases following them. The run
+// of 65,576 jobs is split into parts, one case each. A part passes the
+// indices before its own by abort flushes of one ring's worth, whose records
+// need no fetch and are checked as ABORTED, and then runs its own jobs.
+static void index_wrap_part(Bench& bench, int first, int count) {
+  const int ring = 1;
+  const int log2size = 12;
   boot(bench);
-  bench.setup_ring(1, 12);
-  bench.cycle_limit = 40000000;
-  const int total = 65536 + 40;
-  for (int done = 0; done < total;) {
-    int batch = std::min(2048, total - done);
-    for (int i = 0; i < batch; ++i) bench.submit(1, cheap_job(done + i));
-    for (int i = 0; i < batch; ++i) bench.wait_job(1, 20000);
+  bench.setup_ring(ring, log2size, 0, first == 0);
+
+  // flush up to the first job
+  bench.auto_consume = false;
+  lzp::RingState& state = bench.model.rings[ring];
+  for (int done = 0; done < first;) {
+    int batch = std::min(1 << log2size, first - done);
+    for (int i = 0; i < batch; ++i) bench.submit(ring, cheap_job(done + i), false);
+    bench.doorbell(ring);
+    for (auto& job : bench.pending) job.expected.status = lzp::StAborted;
+    bench.write(reg::ring(ring, reg::RCtrl), reg::RingAbort);
+    for (int i = 0; i < batch; ++i) bench.wait_job(ring, 20000);
+    state.cpl_cons = state.cpl_prod;
+    bench.write(reg::ring(ring, reg::CplCons), state.cpl_cons);
+    bench.wait_until([&] { return (ring_status(bench, ring) & 3) == 0; }, 5000, "flush to finish");
     done += batch;
   }
+  if (first > 0) {
+    for (uint32_t offset : {reg::Prod, reg::Cons, reg::CplProd, reg::CplCons})
+      bench.expect_read(reg::ring(ring, offset), first & 0xFFFF, "index after the flushes", 0xFFFF);
+    bench.write(reg::ring(ring, reg::RCtrl), reg::RingEnable);
+  }
+  bench.auto_consume = true;
+
+  // jobs of the part
+  for (int done = 0; done < count;) {
+    int batch = std::min(2048, count - done);
+    for (int i = 0; i < batch; ++i) bench.submit(ring, cheap_job(first + done + i));
+    for (int i = 0; i < batch; ++i) bench.wait_job(ring, 20000);
+    done += batch;
+  }
+  int end = first + count;
   for (uint32_t offset : {reg::Prod, reg::Cons, reg::CplProd, reg::CplCons})
-    bench.expect_read(reg::ring(1, offset), total & 0xFFFF, "index after the wrap", 0xFFFF);
+    bench.expect_read(reg::ring(ring, offset), end & 0xFFFF, end > 0xFFFF ? "index after the wrap" : "index", 0xFFFF);
 }
+
+// A flushed index costs about 14 cycles and a job about 58, so the parts
+// shrink to take about 1.6 million cycles each.
+LZP_LONG_TEST(ring_index_wrap_1, 1429) { index_wrap_part(bench, 0, 28672); }
+LZP_LONG_TEST(ring_index_wrap_2, 1435) { index_wrap_part(bench, 28672, 20480); }
+LZP_LONG_TEST(ring_index_wrap_3, 1436) { index_wrap_part(bench, 49152, 16424); }
 
 }  // namespace tb

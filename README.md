@@ -177,7 +177,7 @@ at the ports. VERIFY counts depend on the bits of u1 and u2.
 | sect571r1 | 35,849 | 41,086 | 70,212 | 112,055 | `make test-top` (VERIFY: `cycles_verify_binary`), `make test-const` |
 | P-256 | 47,823 | 50,274 | 47,878 | 48,951 | `make test-top` (VERIFY: `cycles_ecdsa_secp256r1`) |
 | P-384 | 146,673 | 150,283 | 146,770 | 178,792 | `make test-top-long` (`cycles_secp384r1`) |
-| P-521 | 389,877 | 394,691 | 390,134 | 524,716 | `make test-top-long` (`cycles_prime_ops`, `cycles_verify_secp521r1`) |
+| P-521 | 389,877 | 394,691 | 390,134 | 524,716 | `make test-top-long` (`cycles_prime_ops_secp521r1`, `cycles_verify_secp521r1`) |
 | secp128r2 | 20,050 | 21,350 | 38,550 | | `make test-const` |
 | Curve25519 (X25519) | | | 41,103 | | `make test-const` |
 
