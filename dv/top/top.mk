@@ -61,17 +61,25 @@ test-top-long:
 TOP_RULE := =============================================================================
 
 # The cycles of every passed case, and of one job of every constant-count
-# case, which order the runs longest first.
+# case, which order the runs longest first. A case without a log keeps its
+# figure from the list, and a name the testbench no longer has is dropped.
+TOP_CASE_LOGS  = $(wildcard $(TOP_OBJ)/logs/*.log)
+TOP_CONST_LOGS = $(wildcard $(TOP_OBJ)/logs-const/*.log)
+
 top-cycles:
-	@ls $(TOP_OBJ)/logs/*.log $(TOP_OBJ)/logs-const/*.log > /dev/null || exit 1
+	@test -n "$(TOP_CASE_LOGS)$(TOP_CONST_LOGS)" || { echo "top-cycles: no logs in $(TOP_OBJ)"; exit 1; }
+	@$(TOP_BIN) +list=all > $(TOP_BUILD)/cases.txt || { echo "top-cycles: the testbench could not list its cases"; exit 1; }
+	@{ test -z "$(TOP_CASE_LOGS)" || sed -n 's/^PASS \([a-z0-9_]*\) (\([0-9]*\) cycles.*/\1 \2/p' $(TOP_CASE_LOGS); \
+	  test -z "$(TOP_CONST_LOGS)" || awk 'FNR == 1 { jobs = 0 } $$1 == "constant" { for (i = 1; i < NF; i++) if ($$i == "jobs") jobs = $$(i + 1) } \
+	    /^PASS const_/ && jobs > 0 { n = substr($$3, 2) / jobs; if (n > best[$$2]) best[$$2] = n } \
+	    END { for (name in best) printf "%s %.0f\n", name, best[name] }' $(TOP_CONST_LOGS); } > $(TOP_BUILD)/cycles-new.txt
 	@{ echo "# $(TOP_RULE)"; echo "# case_cycles.txt : cycles of each case, for the run order"; echo "# $(TOP_RULE)"; \
 	  echo; echo "# written by make top-cycles from the logs of make test-top test-top-long test-const"; \
-	  { sed -n 's/^PASS \([a-z0-9_]*\) (\([0-9]*\) cycles.*/\1 \2/p' $(TOP_OBJ)/logs/*.log; \
-	    awk 'FNR == 1 { jobs = 0 } $$1 == "constant" { for (i = 1; i < NF; i++) if ($$i == "jobs") jobs = $$(i + 1) } \
-	      /^PASS const_/ && jobs > 0 { n = substr($$3, 2) / jobs; if (n > best[$$2]) best[$$2] = n } \
-	      END { for (name in best) printf "%s %.0f\n", name, best[name] }' $(TOP_OBJ)/logs-const/*.log; } | sort; \
-	} > $(TOP_DIR)/case_cycles.txt
-	@echo "top-cycles: $$(grep -c '^[a-z]' $(TOP_DIR)/case_cycles.txt) cases in $(TOP_DIR)/case_cycles.txt"
+	  awk 'FILENAME == ARGV[1] { new[$$1] = $$2; next } FILENAME == ARGV[2] { if (NF == 2 && $$1 !~ /^#/) old[$$1] = $$2; next } \
+	    $$1 in new { print $$1, new[$$1]; next } $$1 in old { print $$1, old[$$1] }' \
+	    $(TOP_BUILD)/cycles-new.txt $(TOP_DIR)/case_cycles.txt $(TOP_BUILD)/cases.txt | LC_ALL=C sort; \
+	} > $(TOP_BUILD)/case_cycles.txt && mv $(TOP_BUILD)/case_cycles.txt $(TOP_DIR)/case_cycles.txt
+	@echo "top-cycles: $$(grep -c '^[a-z]' $(TOP_DIR)/case_cycles.txt) cases in $(TOP_DIR)/case_cycles.txt, $$(wc -l < $(TOP_BUILD)/cycles-new.txt) from logs"
 
 # ---------------------------------------------------------------------------
 # Equal cycle counts of secret-scalar programs
