@@ -29,9 +29,9 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 # Every check of CI under one job server, which the run scripts also draw
 # their cases from. Make starts prerequisites in the order given, so the
-# longest chains come first: the long top-level cases (none above about 2
-# million cycles), the coverage builds and runs, the sequencer tests and the
-# planted bugs.
+# longest chains come first: the long top-level cases (the long stress cases
+# are the longest single cases), the coverage builds and runs, the sequencer
+# tests and the planted bugs.
 CI_FIRST := test-top-long coverage test-seq-long test-seq-rtl test-seq mutants-ci test-const test-top
 
 ci: $(CI_FIRST) lint test elab formal mutants-ci coverage
