@@ -111,16 +111,20 @@ from the table below in one make call, so that all of them share the eight
 job slots of make's job server. `-Otarget` prints each target's output in
 one piece when it ends. The top-level and constant-count cases, the
 coverage runs and the planted bugs take their slots from the same server, and
-the longest jobs start first. Nothing is left out of the separate targets:
-every test case, planted bug, proof and coverage figure of those targets is
-run, with the same job counts.
+the longest jobs start first. The two longest top-level cases of earlier
+runs are split into parts (`ring_index_wrap_1` to `ring_index_wrap_3`, and
+one `cycles_prime_ops_` case per curve), and the longest cases left are the
+long stress cases (`stress_long_1` to `stress_long_3`) of 3.2 to 3.3 million
+cycles each. Nothing is left out of the separate targets: every test case,
+planted bug, proof and coverage figure of those targets is run, with the
+same job counts.
 
 The make targets are listed in the table below.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the formatter's check of every RTL file against `lint/verible.flags` |
-| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the long corner, fault and cycle-figure cases) and `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) |
+| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases) and `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) |
 | `make elab` | the synthesis tool's elaboration check (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of ring order and key isolation at 2 rings and 4 slots and at full size, and the equivalence proof of one planted bug (Lanzhou-PKA Formal Proofs) |
 | `make mutants-ci` | the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run |
@@ -195,7 +199,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Item | Reason |
 |---|---|
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
-| CI time has not come back to half an hour | A full `.ci/run` took 65.5 minutes (19,100 CPU seconds) on an 8-core machine that also ran other work, and its longest job was the coverage run of `test-seq-rtl`, one process of about 50 minutes. The three sequencer tests now run as parts, one process each. Measured one run at a time on an 8-core machine at a load average of 20 to 30, the coverage run of `test-seq-rtl` took 3,029 s in one process and 566 s in its longest part (`make coverage`, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 861 s in one process and 119 s in its longest part, and `make test-seq-long` 661 s and 212 s. A full `.ci/run` of the tree as it stands, in a clean clone, took 59.6 minutes (22,100 CPU seconds) and passed, on an 8-core machine that also ran equal-count cases at the lowest priority. The longest single jobs left are the top-level cases `ring_index_wrap` and `cycles_prime_ops`, of 28 and 23 minutes in a loaded `.ci/run` (`make test-top-long`), which CI now starts first. The tests under the simulator and the coverage runs under Verilator run the same cases twice, and they cannot share a build, because the simulator counts no line or branch coverage |
+| CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps; it was checked on a small prime-order curve by a script that is not kept, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
 | The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521; a curve-table constant would remove them |
