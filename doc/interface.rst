@@ -18,6 +18,9 @@ of X25519. It runs ECDH, ECDSA key generation, signing and verification,
 public-key validation, a plain point multiplication and X25519. Curves are
 data held in a 16-entry curve table and loaded by a job. Private keys live in
 64 write-only key slots, each owned by one of 16 job rings.
+Section 12 specifies the long-integer programs of the next stage, modular
+exponentiation with moduli up to 4,096 bits, which the present build does not
+contain.
 
 Host software places 64-byte descriptors in up to 16 rings in host memory and
 writes the new producer index to the ring's doorbell register. The engine
@@ -753,7 +756,7 @@ gives. Descriptor i of a ring is read from ``DESC base + 64 * (i mod 2^SIZE)``.
      - Key slot, 0 to 63.
    * - 4 to 7
      - reserved
-     - Ignored.
+     - Ignored, except by the long-integer opcodes (section 12.1).
    * - 8 to 15
      - in0
      - Input address 0.
@@ -1672,3 +1675,455 @@ meanwhile. The count of such a job depends only on the curve, the program
 and the memory latency. A SIGN that draws a second nonce (r = 0 or s = 0) or
 repeats a draw with no accepted candidate is longer by a fixed amount per
 repetition, which is a public event.
+
+Long-Integer Programs
+=====================
+
+The long-integer path computes modular exponentiation for odd moduli of 256
+to 4,096 bits on the prime multiplier. Its first stage, the programs
+MODEXP_PUB and MODEXP, is specified in this section ahead of its RTL. The
+present build does not contain it. Its opcodes therefore complete with
+BAD_OPCODE and a cycle count of 0, as section 5.4 gives for any opcode above
+0x08, and VERSION reads 0x00010000. A build with the first stage reads
+VERSION 0x00010100. A later stage adds RSA and finite-field Diffie-Hellman
+programs on keys held in the key store, and only the parts of it that the
+first stage must leave room for are given here (section 12.10).
+
+Sections 1 to 11 apply unchanged to the elliptic-curve opcodes. They apply to
+the long-integer opcodes as well, except where this section replaces them.
+
+Opcodes and Descriptor
+----------------------
+
+The opcodes of the long-integer path are listed in the table below. Lm and Le
+are the byte lengths of section 12.2. In a build with the first stage only,
+the reserved opcodes 0x0B to 0x0E complete with BAD_OPCODE, as do 0x00 and
+every opcode above 0x0E.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 36 30
+
+   * - Opcode
+     - Code
+     - Stage
+     - Inputs
+     - Outputs
+   * - MODEXP_PUB
+     - 0x09
+     - first
+     - in0: b (Lm bytes), in1: m (Lm bytes), in2: e (Le bytes)
+     - b^e mod m at out0 (Lm bytes).
+   * - MODEXP
+     - 0x0A
+     - first
+     - in0: b (Lm bytes), in1: m (Lm bytes), in2: e (Le bytes)
+     - b^e mod m at out0 (Lm bytes), see section 12.5 for PRIME.
+   * - RSA_PRIV
+     - 0x0B
+     - later
+     - Reserved.
+     -
+   * - RSA_CRT
+     - 0x0C
+     - later
+     - Reserved.
+     -
+   * - FFDH_KEYGEN
+     - 0x0D
+     - later
+     - Reserved.
+     -
+   * - FFDH
+     - 0x0E
+     - later
+     - Reserved.
+     -
+
+A long-integer job reads the descriptor fields in the table below. The fields
+not listed (opcode and tag) are used as section 5.1 gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bytes
+     - Field
+     - Use
+   * - 1
+     - curve
+     - Ignored. No curve entry is read.
+   * - 2
+     - flags
+     - [1] IN_BIG, [2] OUT_BIG, [4] PRIME. Bits [0], [3] and [7:5] are
+       ignored.
+   * - 3
+     - key_slot
+     - Ignored. No key slot is read.
+   * - 4 to 5
+     - mod_bits
+     - Modulus length in bits, 16 bits, little-endian.
+   * - 6 to 7
+     - exp_bits
+     - Exponent length in bits, 16 bits, little-endian.
+   * - 8 to 15
+     - in0
+     - Address of the base b.
+   * - 16 to 23
+     - in1
+     - Address of the modulus m.
+   * - 24 to 31
+     - in2
+     - Address of the exponent e.
+   * - 32 to 39
+     - in3
+     - Ignored.
+   * - 40 to 47
+     - out0
+     - Address of the result.
+   * - 48 to 55
+     - out1
+     - Ignored.
+
+PRIME states that m is prime, and MODEXP then blinds its exponent (section
+12.5). MODEXP_PUB ignores PRIME. The engine does not test m for primality.
+Flag bit 5 is reserved as FULL_CHECK for FFDH in the later stage. The
+elliptic-curve opcodes keep ignoring flag bits [7:4] and bytes 4 to 7.
+
+Neither first-stage program reads a key slot, whatever KEY_IN_SLOT and
+``key_slot`` hold. The exponent of MODEXP always comes from memory at in2.
+
+The software register header names the first-stage opcodes, the PRIME flag,
+the two length fields and the two new status codes.
+
+Operands
+--------
+
+The byte lengths of the operands are Lm = ceil(mod_bits / 8) and
+Le = ceil(exp_bits / 8), so Lm is 32 to 512 bytes and Le is 1 to 512 bytes.
+The base, the modulus and the result take Lm bytes each, and the exponent Le
+bytes. Every operand can start at any byte address. IN_BIG and OUT_BIG give
+the byte order of the inputs and of the result as section 5.3 gives for
+field elements, so a big-endian operand has its most significant byte at its
+lowest address. The result is written as an Lm-byte integer, with zero bytes
+above its top bit.
+
+The results of the programs are listed in the table below, with r the
+blinding word of section 12.6. 0^0 is 1 in every program, so e = 0 gives 1
+for any base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Program
+     - Result at out0
+   * - MODEXP_PUB
+     - b^e mod m.
+   * - MODEXP, PRIME clear
+     - b^e mod m.
+   * - MODEXP, PRIME set
+     - b^(e + r*(m - 1)) mod m, which equals b^e mod m when m is prime. For a
+       composite m the result is still this value, and the reference model
+       predicts it from r.
+
+Each operand moves in one INCR burst of 16-byte beats that covers its bytes
+from the 16-byte aligned address below them, split in two where it would
+cross a 4 KiB boundary. A long burst therefore has 1 to 33 beats. Operand
+loads use ID 1 and are issued in the order in0, in1, in2. The result store
+uses ID 2, with WSTRB set for the result bytes only. The limits of section
+2.4 on outstanding reads and writes apply.
+
+Long-Integer Status Codes
+-------------------------
+
+The long-integer path adds the two status codes in the table below. The
+codes 0x11 to 0xFF stay unused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Given when
+   * - 0x0F
+     - OPERAND_INVALID
+     - An input of a long-integer job failed a check of section 12.4. Nothing
+       is written.
+   * - 0x10
+     - LENGTH_ERROR
+     - mod_bits or exp_bits is outside the limits of section 12.4. Nothing
+       ran.
+
+Apart from these two, a first-stage job can end only with OK, DESC_ERROR,
+BUS_ERROR, BAD_OPCODE, ENTROPY_ERROR or ABORTED. FAULT is given for a refused
+store of a tagged word (section 12.10), which no first-stage job can produce.
+
+Order of Long-Integer Checks
+----------------------------
+
+A long-integer job checks its descriptor and inputs in the fixed order below,
+and the first failed check gives the status. It replaces the order of
+section 5.5 for these opcodes.
+
+1. Opcode (BAD_OPCODE).
+2. Lengths, with 256 <= mod_bits <= 4,096 and 1 <= exp_bits <= mod_bits
+   (LENGTH_ERROR).
+3. Operand loads in the order in0, in1, in2 (BUS_ERROR).
+4. Modulus, which must be odd with 2^(mod_bits - 1) <= m < 2^mod_bits
+   (OPERAND_INVALID).
+5. Base, with b < m, and b >= 1 for MODEXP with PRIME set
+   (OPERAND_INVALID).
+6. Exponent, with e < 2^exp_bits (OPERAND_INVALID). The top bit of e need
+   not be set.
+7. The computation and the result store (ENTROPY_ERROR, BUS_ERROR).
+
+Checks 1 and 2 read only the descriptor. A job that fails one of them
+executes nothing and its record has a cycle count of 0, as for the first
+three checks of section 5.5. Checks 4 to 6 take a time that depends only on
+mod_bits and exp_bits, and a job that fails one makes no draw, forms no
+product and stores nothing. ABORTED, BUS_ERROR and ENTROPY_ERROR can end a
+job at any instruction boundary, in the order that section 5.5 gives for
+pending stops.
+
+Exponentiation
+--------------
+
+Both programs work in Montgomery form with R = 2^(64s), where
+s = ceil(mod_bits / 64) is the word count of the modulus (4 to 64). The
+engine computes its own -m^-1 mod 2^64 and R^2 mod m for every job.
+
+MODEXP_PUB uses the left-to-right binary method and branches on the exponent
+bits, which must therefore be public, as an RSA public exponent is. It scans
+e from bit exp_bits - 1 down. A zero bit above the highest set bit costs a
+branch and no product. The highest set bit loads the accumulator with b, and
+each lower bit squares the accumulator and, when the bit is set, multiplies
+it by b.
+
+MODEXP uses fixed 4-bit windows and never branches on the exponent. It
+exponentiates by E = e of exp_bits bits when PRIME is clear, and by
+E = e + r*(m - 1) of mod_bits + 64 bits when PRIME is set. An E of k bits
+is split into W = ceil(k / 4) windows from the most significant end, with
+zero bits above bit k - 1. A table of b^0 to b^15 is formed first. The top window
+copies the entry it selects into the accumulator, and each of the W - 1
+windows below it takes four squarings and one product with the entry it
+selects, window value 0 included. The entry is chosen inside the long-integer
+unit, so no exponent bit reaches the sequencer, and the instruction sequence
+depends only on mod_bits, exp_bits and PRIME.
+
+The window count for common lengths is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - mod_bits, exp_bits
+     - PRIME
+     - Exponent bits
+     - Windows W
+   * - 2,048, 2,048
+     - clear
+     - 2,048
+     - 512
+   * - 2,048, any
+     - set
+     - 2,112
+     - 528
+   * - 4,096, 4,096
+     - clear
+     - 4,096
+     - 1,024
+   * - 4,096, any
+     - set
+     - 4,160
+     - 1,040
+
+Neither program checks its result before it is stored. MODEXP computes with
+an exponent that the host holds, and software that must detect a fault in it
+checks the result itself.
+
+Blinding and Draw Order
+-----------------------
+
+MODEXP with PRIME set makes one draw, a blinding word. It takes one whole
+entropy word r in the order the port delivers it, with bit i of the word
+being bit i of r, and r can be zero. The draw follows the checks of section
+12.4 and comes before the first product. MODEXP with PRIME clear and
+MODEXP_PUB make no draw. The draw rows of the first stage are listed in the
+table below, which extends the table of section 7.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Program
+     - Draws, in order
+   * - MODEXP, PRIME set
+     - One blinding word.
+   * - MODEXP, PRIME clear
+     - None.
+   * - MODEXP_PUB
+     - None.
+
+ENT_TIMEOUT, the timer and the stop rules of section 7.2 apply to the draw as
+to any other.
+
+Operand Memory
+--------------
+
+The long-integer unit holds its operands in an internal memory (bnmem) of 512
+words of 256 bits, in 64 regions of 8 words. Region k holds words 8k to
+8k + 7. Regions 0 to 31 lie in bank 0 and regions 32 to 63 in bank 1. An
+operand is a little-endian sequence of words that starts at the first word of
+its area, so word j holds bits [256j+255:256j]. An area of two regions holds
+any value up to 4,096 bits. bnmem is not visible at the ports, and its map
+is given for the unit tests.
+
+Both programs use the map in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 37 37
+
+   * - Regions
+     - Area
+     - MODEXP_PUB
+     - MODEXP
+   * - 0 to 1
+     - M
+     - m as loaded
+     - m as loaded
+   * - 2 to 3
+     - B
+     - b as loaded
+     - b as loaded
+   * - 4 to 5
+     - E
+     - e as loaded, read by the exponent cursor
+     - e as loaded, read by the exponent cursor when PRIME is clear
+   * - 6 to 8
+     - EB
+     - Not used
+     - r*(m - 1), then E = e + r*(m - 1), when PRIME is set
+   * - 9 to 11
+     - TMP
+     - Not used
+     - m - 1, when PRIME is set
+   * - 12 to 13
+     - RR
+     - R^2 mod m
+     - R^2 mod m
+   * - 14 to 15
+     - X
+     - Accumulator, then the result
+     - Accumulator, then the result
+   * - 16 to 17
+     - ONE
+     - The integer 1
+     - The integer 1
+   * - 18
+     - RW
+     - Not used
+     - r in word 0, when PRIME is set
+   * - 19 to 31
+     -
+     - Not used
+     - Not used
+   * - 32 + 2w to 33 + 2w
+     - T[w]
+     - T[0] = R mod m and T[1] = b*R mod m, w = 0 and 1 only
+     - T[w] = b^w * R mod m for w = 0 to 15
+
+Errors, Aborts and Resets
+-------------------------
+
+Long instructions are instruction boundaries like any other. When a stop
+arrives, the sequencer issues no further instruction, the long instruction in
+progress runs to its end, and long instructions queued behind it are dropped.
+The longest is a product at s = 64. The job is done, with its drain and
+scrub, within 2,500 cycles of the edge of the stop, not counting the time its
+outstanding AXI transactions wait for their responses.
+
+Every long-integer job ends with a scrub, whatever its status. The scrub
+writes zero to all 512 words of bnmem, to the multiplier's modulus buffer and
+to its accumulators, and clears every secret tag. It takes 256 cycles, ends
+before the job's record is written, and is part of the job's cycle count. A
+job stopped by a ring reset or a halt writes no record, and its scrub ends
+before the next job starts. No value of one job is therefore readable by
+another.
+
+The outcome of each error and control event during a long-integer job is
+listed in the table below. Sections 8 and 9 give everything else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Ring abort
+     - The job stops as above, its outstanding transactions respond, the
+       scrub runs and the record is written with ABORTED.
+   * - Ring reset or halt of the job's ring
+     - The job stops as above, its outstanding transactions respond and the
+       scrub runs. No record is written.
+   * - Zeroization of any slot
+     - No effect on a first-stage job, which reads no slot.
+   * - Operand load SLVERR or DECERR
+     - The job stops, its outstanding transactions respond, the scrub runs
+       and the record is written with BUS_ERROR. No product is formed.
+   * - Result store SLVERR or DECERR
+     - As for a load. Result bytes already stored stay in memory.
+   * - Entropy timeout
+     - The record is written with ENTROPY_ERROR after the scrub.
+   * - ``rst_ni``
+     - Every bnmem word reads as zero, with its tag clear, from the first
+       cycle after reset. SCRUB_DONE keeps the limit of section 3.
+
+Cycle Counts of Long Jobs
+-------------------------
+
+The cycle count of a long-integer job is defined as in section 11.1. It
+includes the operand loads, the checks, the per-job constants, the
+exponentiation, the result store and the scrub. The requirements set no cycle
+target for the long-integer programs, and the planned figures are given in
+Lanzhou-PKA Architecture, section Long-Integer Budgets.
+
+The count of a MODEXP job depends only on mod_bits, exp_bits, PRIME, the
+memory latency and the operand addresses modulo 16, with entropy words
+offered without wait. It is the same for every base, modulus, exponent and
+blinding word of those lengths that pass the checks. The equal-count rule of
+section 11.2 applies to MODEXP for every length pair and PRIME setting, with
+200 random bases, moduli and exponents in place of scalars and keys.
+
+The count of a MODEXP_PUB job depends on mod_bits, exp_bits, the bit length
+of e and the number of its set bits, besides the memory latency and the
+operand addresses modulo 16. It does not depend on the values of b and m.
+
+A job that fails a check of steps 4 to 6 of section 12.4 ends after a count
+that depends only on mod_bits, exp_bits, the check that failed, the memory
+latency and the operand addresses modulo 16. The quiet window of section 2.4 runs from the job's first product,
+which follows its last operand load, to the result store.
+
+Later Stage
+-----------
+
+The later stage adds RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH on keys held in
+the key store. It will take its lengths from the key or from a named group,
+never from bytes 4 to 7 of the descriptor. The first stage leaves room for it
+as follows.
+
+* Opcodes 0x0B to 0x0E and flag bit 5 (FULL_CHECK) are reserved.
+* A key in the key store becomes a typed object, bound to its own parameters.
+  An RSA key carries its own modulus (or primes) and public exponent, an FFDH
+  key names a group from a constant table, and an elliptic-curve scalar names
+  its curve entry. A key object is never exponentiated under a modulus taken
+  from the descriptor, and no first-stage program reads a slot.
+* Every bnmem word and each long context of the modulus buffer carries a
+  secret tag. Key data read from a slot sets it, and a result is tagged when
+  a source, its modulus context or the exponent window that chose its operand
+  is tagged. Only the release step of a later-stage program clears a tag,
+  after its release check has passed. A store of a tagged word is refused and
+  ends the job with FAULT. No first-stage input is tagged, so no first-stage
+  job ends with FAULT.

@@ -46,6 +46,7 @@
 /* fixed values */
 #define LZP_ID_VALUE           0x4C5A504Bu
 #define LZP_VERSION_VALUE      0x00010000u
+#define LZP_VERSION_LONG_VALUE 0x00010100u
 
 /* reset values that are not zero */
 #define LZP_STATUS_RESET       0x00000001u
@@ -154,6 +155,8 @@
 #define LZP_DESC_FLAGS         2u
 #define LZP_DESC_KEY_SLOT      3u
 #define LZP_DESC_RESERVED      4u
+#define LZP_DESC_MOD_BITS      4u
+#define LZP_DESC_EXP_BITS      6u
 #define LZP_DESC_IN0           8u
 #define LZP_DESC_IN1           16u
 #define LZP_DESC_IN2           24u
@@ -167,6 +170,7 @@
 #define LZP_FLAG_IN_BIG        (1u << 1)
 #define LZP_FLAG_OUT_BIG       (1u << 2)
 #define LZP_FLAG_KEY_IN_SLOT   (1u << 3)
+#define LZP_FLAG_PRIME         (1u << 4)
 
 /* opcodes */
 #define LZP_OP_CURVE_LOAD      0x01u
@@ -177,6 +181,15 @@
 #define LZP_OP_VERIFY          0x06u
 #define LZP_OP_POINT_MUL       0x07u
 #define LZP_OP_X25519          0x08u
+
+/* long-integer opcodes, not in the present build */
+#define LZP_OP_MODEXP_PUB      0x09u
+#define LZP_OP_MODEXP          0x0Au
+
+/* long-integer lengths */
+#define LZP_MOD_BITS_MIN       256u
+#define LZP_MOD_BITS_MAX       4096u
+#define LZP_LONG_BYTES_MAX     512u
 
 /* =============================================================================
  * Completion record
@@ -211,6 +224,10 @@
 #define LZP_ST_ABORTED         0x0Cu
 #define LZP_ST_KEY_ZEROIZED    0x0Du
 #define LZP_ST_SCALAR_RANGE    0x0Eu
+
+/* long-integer status codes, not in the present build */
+#define LZP_ST_OPERAND_INVALID 0x0Fu
+#define LZP_ST_LENGTH_ERROR    0x10u
 
 /* =============================================================================
  * Curve parameter block
