@@ -18,6 +18,8 @@ sequencer runs the job's microcode program, issuing at most one operation per
 cycle to one of eight units, and reports the status and cycle count back to
 the host unit, which writes the completion record. The descriptor of the next
 job can be fetched while the current one runs.
+Section 8 specifies the long-integer path of the next stage, which is not
+yet built.
 
 The units and their roles are listed in the table below.
 
@@ -242,3 +244,310 @@ lzp_gfpmul       109,908 (19,841)          +42          ``make synth-unit UNIT=l
 lzp_alu          34,440 (4,734)            +85          ``make synth-unit UNIT=lzp_alu``
 lzp_inv          55,013 (6,619)            +104         ``make synth-unit UNIT=lzp_inv``
 ===============  ========================  ===========  ==================================
+
+Long-Integer Path
+=================
+
+The long-integer path adds modular exponentiation for odd moduli of 256 to
+4,096 bits, as Lanzhou-PKA Interface Specification, section Long-Integer
+Programs gives. This section specifies its first stage (MODEXP_PUB and
+MODEXP) ahead of the RTL. None of it is built yet, no test of it has run, and
+every cycle figure in it is a plan. The later stage adds typed keys in slot
+spans and the RSA and FFDH programs, and is named here only where the first
+stage must leave room for it.
+
+One unit is added and four change, as the table below lists. The
+elliptic-curve programs, the short modes of the units and their cycle counts
+do not change, and an elliptic-curve job never touches bnmem.
+
+==================  ==============================================================
+Unit                Change
+==================  ==============================================================
+``lzp_bn`` (new)    bnmem of 512 x 256 bits with a secret tag per word, long add,
+                    subtract, compare, conditional subtract, copy and zero test,
+                    exponent cursor and window table address, operand and result
+                    feed of the multiplier's long mode, in-order short queue
+``lzp_gfpmul``      long mode: CIOS products of s = 4 to 64 words, plain
+                    products, 4,096-bit modulus buffer with two contexts
+``lzp_seq``         long microinstructions, length registers per context, length
+                    check at admission, long ROM group
+``lzp_dma``         loads and stores of up to 512 bytes between memory and bnmem
+``lzp_rand``        blinding word written into bnmem
+==================  ==============================================================
+
+Long-Path Configuration
+-----------------------
+
+The fields that ``lzp_cfg_t`` gains for the long path are listed in the table
+below.
+
+==========================  ==========
+Field                       Value
+==========================  ==========
+bnmem words                 512
+bnmem word width            256 bits
+Region size                 8 words
+Longest modulus             4,096 bits
+Long contexts               2
+lzp_bn queue depth          4
+==========================  ==========
+
+Operand Memory
+--------------
+
+bnmem holds 512 words of 256 bits (128 Kibit) in two banks of 256 words. Each
+bank is one fakeram7_256x256 behind ``lzp_ram_1rw``, with one read or one
+write a cycle. Bank 0 holds regions 0 to 31 and bank 1 regions 32 to 63. A
+region is 8 words (2,048 bits), so a 4,096-bit operand takes two adjacent
+regions. The map of each program is given in the interface specification,
+section Operand Memory.
+
+Each word has two flops beside the macro, its secret tag and a written bit.
+A word whose written bit is clear reads as zero. ``rst_ni`` clears every tag
+and written bit, so bnmem reads as zero from the first cycle after reset
+although the macros keep their contents. The macros are not scrubbed after
+reset, because 256 writes a bank do not fit in the 256 cycles that
+SCRUB_DONE allows.
+
+The bank ports are granted in a fixed order: multiplier result writes,
+multiplier operand reads, ``lzp_bn``'s own operations, then ``lzp_dma``. The
+programs never overlap a transfer with long arithmetic, so the grant pattern
+depends on the instruction sequence only. A long product reads B words in at
+most half of its cycles, and its A words and result words fit in the others,
+so one context never waits on a bank. The two contexts of an
+interleaved pair (later stage) keep their operands in different banks.
+
+Long-Integer Unit
+-----------------
+
+``lzp_bn`` executes long instructions in order from a queue of four entries.
+The sequencer issues a long instruction when the queue has room. The head of
+the queue waits while one of its regions is the destination of a product
+still in the multiplier, so dependent work never reads a stale word, and
+independent work runs beside a product. Flags of a check reach the sequencer
+as latched flags, as the short units' flags do.
+
+The operations are listed in the table below. n is the word count of the
+context, ceil(s/4) words of 256 bits, or n + 1 where the instruction selects
+the blinded-exponent length. An operation takes one cycle for each access to
+the busier of the two banks, plus six cycles of pipeline, so its time is
+fixed by n and by the placement of its operands, never by the data.
+
+===========  ==============================================  ====================
+Operation    Function                                        bnmem accesses
+===========  ==============================================  ====================
+LCOPY        d = a                                           n reads, n writes
+LSET         d = 2^k, k from an immediate or a length        n writes
+LZERO        flag a = 0                                      n reads
+LRANGE       flags for bit 0 set, bit k - 1 set, and no      n reads
+             bit at or above k
+LCMP         flag a < b                                      2n reads
+LADD, LSUB   d = a + b, d = a - b, carry or borrow flag      2n reads, n writes
+LCSUB        d = a - m when a >= m, else a                   2n reads, n writes
+LDBL         d = 2a mod m, for a < m                         2n reads, n writes
+LCUR         set the cursor to an exponent area, window or   none
+             bit mode, top position
+LWSEL        d = T[w] for the cursor's window w, step        n + 1 reads, n writes
+LBIT         cursor bit to a sequencer flag, step            1 read
+LMODLD       area to a modulus context, then -m^-1 mod       n reads, then 64
+             2^64                                            cycles
+LMUL, LSQR   Montgomery product a*b or a*a to d              multiplier feed
+LMULW        Montgomery product a*T[w], cursor window, step  multiplier feed
+LPMUL        plain product a*b to d                          multiplier feed
+===========  ==============================================  ====================
+
+LCSUB and LDBL take m from the context's modulus buffer, not from bnmem. They
+make two passes over a, a compare from the top word and then a subtraction
+of m or of zero from the bottom word, so both cases take the same time and
+always write d.
+
+The exponent cursor holds, per context, the exponent area, the table base
+region and a position. In window mode it reads four exponent bits and forms
+the table address as the table base plus two regions per window value, so
+the window value never leaves ``lzp_bn``. In bit mode it passes one bit to
+the sequencer as a public flag for MODEXP_PUB. A bit-mode read of a tagged
+exponent word ends the job with FAULT, so a secret exponent bit never reaches
+the sequencer.
+
+For a product, ``lzp_bn`` reads the 256-bit words of A and hands the
+multiplier one 64-bit word a_i at a time, reads the B word of each a_i*B row,
+and writes the result words that the multiplier returns. The result tag is
+set as section Secret Tags gives.
+
+Long Montgomery Products
+------------------------
+
+The long mode of ``lzp_gfpmul`` forms one 64 x 256 row a cycle on the four
+64x64 multipliers, as the short mode does. For each word a_i of A it forms
+ceil(s/4) rows of a_i*B and ceil(s/4) rows of q_i*N, with the accumulator of
+s + 2 words in registers (CIOS). N comes from the modulus buffer of 4,096
+bits in flops, loaded once per job by LMODLD. The buffer is one context of up
+to 4,096 bits, or two contexts of up to 2,048 bits each, and each context has
+its own -m^-1 mod 2^64 and its own tag. The accumulator is split the same
+way.
+
+A product holds the multiplier for C(s) = 2s*ceil(s/4) cycles. The next
+quotient digit is ready about six cycles after the previous reduction row,
+so a lone product takes max(2*ceil(s/4), 8) cycles per word of A and reaches
+C(s) only from s = 16. A product of the other context is accepted while one
+drains or waits on its quotient, through the row-slot reservation register
+of the short mode, so two interleaved products keep the multiplier busy from
+s = 8. A chain of dependent products in one context pays the drain each time
+(carry resolve, the conditional subtraction and the result write, planned at
+25 cycles). Squarings are products with A = B. The final subtraction is
+always computed.
+
+A plain product has no reduction rows. A of a words times B of s words takes
+a*ceil(s/4) cycles and returns a + s words. The blinding product r*(m - 1)
+has a = 1.
+
+The lone-product times at common word counts are listed in the table below.
+
+=====  ========  ==============  =====================================
+s      C(s)      Lone product    Note
+=====  ========  ==============  =====================================
+4      8         57              quotient-bound
+8      32        89              quotient-bound, 32 a product in a pair
+16     128       153
+32     512       537
+48     1,152     1,177
+64     2,048     2,073
+=====  ========  ==============  =====================================
+
+Long Microinstructions
+----------------------
+
+A long microinstruction has its own class value. It names an ``lzp_bn``
+operation, a long context and up to three regions in 6-bit fields, and an
+immediate that selects a length or a bit index. Each context has length
+registers loaded at admission: mod_bits, s, n, exp_bits, the window count W
+and the doubling count 64s - mod_bits + 1. Loops take their counts from these
+registers (W - 1 windows, exp_bits bits, the doublings, s) or from the
+immediate (6 squarings, 14 table products), with no branch cycle as today.
+The length check (LENGTH_ERROR) runs with the opcode check at admission, so a
+refused job executes nothing. The long programs sit in a ROM group of their
+own.
+
+Jumps test the flags of the input checks and, in MODEXP_PUB only, the cursor
+bit. The quiet window for the descriptor prefetch starts at the job's first
+product. A long job ends, like any job, with the register-file scrub, which
+runs beside the scrub of bnmem.
+
+Transfers and Blinding Word
+---------------------------
+
+``lzp_dma`` moves a long operand in one INCR burst of 1 to 33 beats, split at
+a 4 KiB boundary. A load assembles 256-bit words from the beats and the
+alignment offset and writes each word to bnmem at its word address, in
+ascending order for a little-endian operand and in descending order,
+byte-reversed, for a big-endian one. Bytes above the operand's length in its
+top word are zero. A store reads the result words in beat order and realigns
+and reverses them the same way, with WSTRB covering the result bytes only. It
+reads the tags of all its words from the flops before it issues AW, so a
+store refused for a tag sends nothing and the job ends with FAULT.
+
+``lzp_rand`` writes the blinding word of MODEXP, one entropy word taken
+unchanged, into bits [63:0] of word 0 of region RW, with the rest of the word
+zero. ENT_TIMEOUT and the stop rules apply as to every draw.
+
+Per-Job Constants
+-----------------
+
+LMODLD computes -m^-1 mod 2^64 from the low word of m, one bit a cycle in 64
+cycles, by the method of curve load. R mod m is formed from 2^(mod_bits - 1),
+which is below m, by 64s - mod_bits + 1 doublings mod m. R^2 mod m follows
+from R mod m by s doublings, which give 2^s*R mod m, and 6 Montgomery
+squarings, which raise 2^s to 2^(64s) = R. This is the k*2^j = 64s rule with
+k = s and j = 6, which holds for every s. At s = 32 the constants take about
+4,300 cycles, about 29 % of an RSA-2048 public job.
+
+Program Flow
+------------
+
+MODEXP runs the steps below. MODEXP_PUB runs the same steps without the
+blinding, with T[0] and T[1] only, and with the binary method of the
+interface specification in place of steps 8 and 9.
+
+1. Admission with the opcode and length checks.
+2. Loads of b to B, m to M and e to E.
+3. Input checks with LRANGE, LCMP and LZERO, in the order of the interface
+   specification.
+4. LMODLD of M into context 0, and ONE = 1.
+5. With PRIME set, the draw of r to RW, TMP = m - 1, EB = r*TMP by a plain
+   product and EB = EB + E.
+6. T[0] = R mod m and RR = R^2 mod m (section Per-Job Constants).
+7. T[1] = b*RR, then T[w] = T[w-1]*T[1] for w = 2 to 15.
+8. LCUR on E, or EB with PRIME set, then X = T[w] for the top window.
+9. For each of the W - 1 windows below, four squarings of X and one LMULW.
+10. X = X*ONE, which leaves Montgomery form.
+11. Store of X to out0.
+12. Scrub and completion.
+
+MODEXP forms 5W + 17 Montgomery products, with 6 for R^2, 1 for T[1], 14 for
+the table, 5(W - 1) for the windows and 1 for the conversion, plus one plain
+product with PRIME set. MODEXP_PUB forms t + h + 6 products for an exponent
+of bit length t with h set bits, and 8 for e = 0.
+
+Secret Tags
+-----------
+
+Every bnmem word and each long context carries a secret tag. Key data read
+from a slot span sets it (later stage). A long result is tagged when a
+source is tagged, when its modulus context is tagged, or when a window of a
+tagged exponent chose its operand. A context loaded from a tagged word is
+tagged. Only the release step of a later-stage program clears a tag, after
+its release check has passed, on the words it stores. A store of a tagged
+word is refused and ends the job with FAULT. The first stage has no source of
+tags. The unit test of ``lzp_bn`` drives its tagged write input, which the
+later stage connects to the key store, to exercise these rules.
+
+Stops and Scrub
+---------------
+
+A stop (abort, ring reset, halt, bus error, entropy timeout) is taken at the
+next instruction boundary. The sequencer issues nothing more, ``lzp_bn``
+drops queued instructions that have not started, the instruction in progress
+runs to its end (at most one product at s = 64, 2,073 cycles), a waiting draw
+is cancelled, and ``lzp_dma`` drains its transactions. The scrub then writes
+zero to one word of each bank a cycle for 256 cycles, clears the modulus
+buffer and the accumulators in one cycle, and clears every tag and written
+bit. The job is done within the 2,500 cycles that the interface
+specification allows, not counting the wait for AXI responses.
+
+Long-Integer Budgets
+--------------------
+
+The figures below are the plan, counted from the products and the word
+counts, with a dependent product at its lone time (C(s) + 25 from s = 16) and
+the two CRT halves interleaved at C(s) each. The rest column holds R mod m
+and the doublings of R^2 mod m, -m^-1, the loads, the checks, the store and
+the scrub. R^2 mod m, the FULL_CHECK exponentiation and the drain are all
+counted. The requirements set no long-integer target, and measured figures
+will be added to the README with their make targets once the path is built.
+The first-stage jobs are listed in the table below.
+
+=================================  ===========================  ===========  ================  ==========
+Job                                Products                     Rest         Planned total     At 384 MHz
+=================================  ===========================  ===========  ================  ==========
+MODEXP_PUB, 2,048 bits, e = 65537  25 at s = 32 (6 for R^2)     about 1,600  about 15,000      39.1 us
+MODEXP_PUB, 4,096 bits, e = 65537  25 at s = 64                 about 4,300  about 56,100      146 us
+MODEXP, 2,048 and 2,048 bits       2,577 at s = 32              about 1,600  about 1,385,000   3.61 ms
+MODEXP, 2,048 bits, PRIME          2,657 and 1 plain at s = 32  about 1,700  about 1,429,000   3.72 ms
+MODEXP, 4,096 and 4,096 bits       5,137 at s = 64              about 4,300  about 10,653,000  27.7 ms
+MODEXP, 4,096 bits, PRIME          5,217 and 1 plain at s = 64  about 4,400  about 10,819,000  28.2 ms
+=================================  ===========================  ===========  ================  ==========
+
+The later-stage jobs are planned in the table below, on the same rules.
+
+=============================  ==============================================  ================  ==========
+Job                            Products                                        Planned total     At 384 MHz
+=============================  ==============================================  ================  ==========
+RSA-2048 CRT                   2 x 1,377 at s = 16 interleaved, check 25 at    about 369,000     0.96 ms
+                               s = 32, n = p*q and recombination
+RSA-2048 private without CRT   about 2,700 at s = 32 with the release check    about 1,452,000   3.78 ms
+RSA-4096 CRT                   2 x 2,657 at s = 32 interleaved, check 25 at    about 2,780,000   7.24 ms
+                               s = 64
+FFDH-2048, 2,047-bit exponent  2,657 at s = 32                                 about 1,429,000   3.72 ms
+FFDH-2048 with FULL_CHECK      and 2,556 more at s = 32 for y^q, table shared  about 2,801,000   7.29 ms
+FFDH-4096, 4,095-bit exponent  5,217 at s = 64                                 about 10,819,000  28.2 ms
+=============================  ==============================================  ================  ==========
