@@ -15,6 +15,11 @@ failing case showed it. A second set of cases was later found by reading the
 architecture against the requirements. Nothing in either set was found by
 running the design, which did not yet exist.
 
+The long-integer extension was checked the same way before its RTL, by
+working jobs through its plan against the requirements. Its findings are
+listed in section 3. The extension is specified and not built, so none of
+their covering tests exists or has run yet.
+
 2. Findings
 ===========
 
@@ -146,3 +151,89 @@ with its reason in ``dv/top/known_issues.txt``.
        it after its last. A job that reads a slot under load ends at once with
        KEY_ERROR.
      - Top-level ``key_loading_slot``, and the key-store unit test of a job read during a secure-port load
+
+3. Findings on the Long-Integer Extension
+=========================================
+
+The findings on the long-integer extension are listed in the table below,
+with the fix taken into the specification and the test or run planned to
+cover each. Every covering test in this table is planned, and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - R10
+     - A modular exponentiation that took its exponent from a key slot and
+       its modulus from the descriptor was run with m = N^2, b = 1 + N and a
+       P-256 key in the slot. It returned 1 + d*N without a tag, so
+       d = (y - 1)/N. The same job on an RSA key returned p, and FFDH under a
+       host-chosen prime p' with a smooth p' - 1 gave x by Pohlig-Hellman.
+     - high
+     - Keys in slots become typed objects bound to their own parameters. An
+       RSA key carries its n (or p and q) and e, an FFDH key names a group of
+       a constant table and an EC scalar its curve entry. No key object is
+       exponentiated under a modulus from the descriptor. MODEXP reads no
+       slot and takes its exponent from memory only. CURVE_LOAD over an entry
+       that valid slots are bound to is refused.
+     - Planned, not run: top-level ``modexp_slot_ignored`` (MODEXP with
+       KEY_IN_SLOT set and a P-256 key in ``key_slot`` uses the exponent at
+       in2) in the first stage, and in the later stage
+       ``key_object_n_squared`` (the N^2 job on an EC slot and on an RSA span
+       ends with KEY_ERROR), ``key_object_other_curve`` (an EC scalar used on
+       another curve entry ends with KEY_ERROR) and
+       ``curve_load_bound_entry`` (CURVE_ERROR)
+   * - R11
+     - Spans had no boundaries. A wrong public block or a span start off by
+       one read words of two keys, failed the release check and zeroized both
+       keys. A span sized by H = ceil(bits(p)/64) could not hold a q longer
+       than p.
+     - medium
+     - A head slot carries the type and length, continuation slots name
+       their head, and a span never wraps past slot 63. n is computed as p*q
+       and e is taken from the key, so a descriptor mistake ends with
+       KEY_ERROR and zeroizes nothing. H is taken from the longer of p and q.
+     - Planned for the later stage, not run: top-level ``span_bounds`` with a
+       span start off by one, a half-loaded span, a span past slot 63, a span
+       holding a slot of another ring and unequal lengths of p and q, each
+       against its specified status
+   * - R12
+     - Tags were lost on RSA_CRT intermediates. Values mod p are products and
+       lost the tag, and the modulus buffer holding p had none, so one wrong
+       store region gave m1 or R^2 mod p, and gcd(m1^e - c, n) = p.
+     - medium
+     - Tags pass through products, modulus contexts and window-chosen
+       operands, and only the release step clears one, after its check. The
+       modulus buffer and the accumulators are scrubbed at the end of every
+       long job and belong to the key-isolation proof.
+     - Planned, not run: the ``lzp_bn`` unit test of the tag rules through
+       its tagged write input in the first stage, and in the later stage a
+       planted bug that stores an intermediate region, which must end with
+       FAULT, and the key-isolation proof of ``make formal`` with the bnmem
+       and modulus-buffer tags at small sizes
+   * - R13
+     - RSA without CRT released its result unchecked. A fault that forces one
+       window to zero gives b^(d - w*16^i), and about 512 faulted runs give d.
+     - medium
+     - The RSA_PRIV key holds e, y^e = b is checked before the store, and the
+       exponent is blinded as d + r*(e*d - 1). MODEXP, whose exponent the
+       host holds, has no release check, as the specification states.
+     - Planned for the later stage, not run: top-level fault injection into
+       an RSA_PRIV and an RSA_CRT exponentiation, which must end with FAULT,
+       a zero output and the span zeroized
+   * - R14
+     - The budgets left out R^2 mod m, which takes about a quarter of an
+       RSA-2048 public job where under 2 % had been assumed, the FULL_CHECK
+       exponentiation and the drain between dependent products.
+     - low
+     - The budget tables of Lanzhou-PKA Architecture, section Long-Integer
+       Budgets, count all three. R^2 mod m is planned at about 29 % of an
+       RSA-2048 public job.
+     - Planned, not run: cycle-count cases ``cycles_modexp_2048`` and
+       ``cycles_modexp_4096`` in ``make test-top-long``, with the measured
+       figures added to the README
