@@ -194,6 +194,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 
 | Item | Reason |
 |---|---|
+| The long-integer programs MODEXP_PUB and MODEXP are specified (Lanzhou-PKA Interface Specification, section Long-Integer Programs) and not built | their opcodes 0x09 and 0x0A complete with BAD_OPCODE and a cycle count of 0, as every opcode above 0x08 does today, and VERSION reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched there |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time has not come back to half an hour | A full `.ci/run` took 65.5 minutes (19,100 CPU seconds) on an 8-core machine that also ran other work, and its longest job was the coverage run of `test-seq-rtl`, one process of about 50 minutes. The three sequencer tests now run as parts, one process each. Measured one run at a time on an 8-core machine at a load average of 20 to 30, the coverage run of `test-seq-rtl` took 3,029 s in one process and 566 s in its longest part (`make coverage`, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 861 s in one process and 119 s in its longest part, and `make test-seq-long` 661 s and 212 s. A full `.ci/run` of the tree as it stands, in a clean clone, took 59.6 minutes (22,100 CPU seconds) and passed, on an 8-core machine that also ran equal-count cases at the lowest priority. The longest single jobs left are the top-level cases `ring_index_wrap` and `cycles_prime_ops`, of 28 and 23 minutes in a loaded `.ci/run` (`make test-top-long`), which CI now starts first. The tests under the simulator and the coverage runs under Verilator run the same cases twice, and they cannot share a build, because the simulator counts no line or branch coverage |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps; it was checked on a small prime-order curve by a script that is not kept, and the tail costs about 67 x 9 extra products a job |
