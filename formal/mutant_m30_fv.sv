@@ -32,7 +32,12 @@ module mutant_m30_fv
     .rsp_valid_o (rsp_valid),
     .rsp_o       (rsp),
     .lat_p_o     (lat_p),
-    .lat_n_o     (lat_n)
+    .lat_n_o     (lat_n),
+    .long_req_valid_i (1'b0),
+    .long_req_ready_o (),
+    .long_req_i       ('0),
+    .long_rsp_valid_o (),
+    .long_rsp_o       ()
   );
 
   logic started_q = 1'b0;

@@ -13,6 +13,7 @@ rtl/lzp_gfpmul_array.sv
 rtl/lzp_gfpmul_mul64.sv
 rtl/lzp_gfpmul_mullo.sv
 rtl/lzp_gfpmul_final.sv
+rtl/lzp_gfpmul_long.sv
 rtl/lzp_gfpmul.sv
 rtl/lzp_alu_blocksum.sv
 rtl/lzp_alu_blockcarry.sv

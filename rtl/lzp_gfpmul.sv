@@ -5,9 +5,11 @@
 module lzp_gfpmul
   import lzp_pkg::*;
 #(
-  parameter lzp_cfg_t Cfg   = LzpCfg,
-  parameter type      req_t = lzp_dp_req_t,
-  parameter type      rsp_t = lzp_dp_rsp_t
+  parameter lzp_cfg_t Cfg        = LzpCfg,
+  parameter type      req_t      = lzp_dp_req_t,
+  parameter type      rsp_t      = lzp_dp_rsp_t,
+  parameter type      long_req_t = lzp_lm_req_t,
+  parameter type      long_rsp_t = lzp_lm_rsp_t
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -23,7 +25,14 @@ module lzp_gfpmul
 
   // issue-to-use latency of a product in each context
   output logic [LatencyWidth-1:0] lat_p_o,
-  output logic [LatencyWidth-1:0] lat_n_o
+  output logic [LatencyWidth-1:0] lat_n_o,
+
+  // long products
+  input  logic      long_req_valid_i,
+  output logic      long_req_ready_o,
+  input  long_req_t long_req_i,
+  output logic      long_rsp_valid_o,
+  output long_rsp_t long_rsp_o
 );
 
   // ===========================================================================
@@ -212,7 +221,12 @@ module lzp_gfpmul
   // Issue
   // ===========================================================================
 
-  lane_t                        lane_q         [NumLanes];
+  logic                         long_busy;
+  logic                         long_digit_valid;
+  word_t                        long_digit;
+  word_t                        long_digit_n0inv;
+
+  lane_t                        lane_q           [NumLanes];
   logic      [   MaskWidth-1:0] slots_q;
   logic                         setmod_busy_q;
   logic      [LatencyWidth-1:0] setmod_timer_q;
@@ -241,7 +255,7 @@ module lzp_gfpmul
   assign slots_clear   = ((slots_q & req_sched.slots) == '0);
   assign ready_mul     = !setmod_busy_q && any_free && slots_clear;
   assign ready_setmod  = !setmod_busy_q && all_free;
-  assign req_ready_o   = req_setmod ? ready_setmod : ready_mul;
+  assign req_ready_o   = !long_busy && (req_setmod ? ready_setmod : ready_mul);
 
   assign accept        = req_valid_i && req_ready_o;
   assign accept_mul    = accept && !req_setmod;
@@ -437,16 +451,26 @@ module lzp_gfpmul
     end
   end
 
-  logic [ChunkWords-1:0][2*Word-1:0] part_sum;
-  logic [ChunkWords-1:0][2*Word-1:0] part_carry;
+  logic  [ChunkWords-1:0][2*Word-1:0] part_sum;
+  logic  [ChunkWords-1:0][2*Word-1:0] part_carry;
+
+  // The long mode issues rows only while every short lane is free.
+  logic                               long_issue_valid;
+  word_t                              long_issue_x;
+  logic  [ChunkWords-1:0][  Word-1:0] long_issue_y;
+  word_t                              mul_x;
+  logic  [ChunkWords-1:0][  Word-1:0] mul_y;
+
+  assign mul_x = long_issue_valid ? long_issue_x : issue_x;
+  assign mul_y = long_issue_valid ? long_issue_y : issue_y;
 
   for (genvar m = 0; m < ChunkWords; m++) begin : g_mul
     lzp_gfpmul_mul64 #(
       .Width(Word)
     ) u_mul (
       .clk_i  (clk_i),
-      .a_i    (issue_x),
-      .b_i    (issue_y[m]),
+      .a_i    (mul_x),
+      .b_i    (mul_y[m]),
       .sum_o  (part_sum[m]),
       .carry_o(part_carry[m])
     );
@@ -609,8 +633,8 @@ module lzp_gfpmul
     .Width(Word)
   ) u_digit (
     .clk_i    (clk_i),
-    .a_i      (digit_q),
-    .b_i      (digit_n0inv_q),
+    .a_i      (long_digit_valid ? long_digit : digit_q),
+    .b_i      (long_digit_valid ? long_digit_n0inv : digit_n0inv_q),
     .product_o(q_next)
   );
 
@@ -718,6 +742,39 @@ module lzp_gfpmul
     end
   end
 
+  // ===========================================================================
+  // Long mode
+  // ===========================================================================
+
+  logic short_idle;
+
+  assign short_idle = all_free && !setmod_busy_q && !req_valid_i;
+
+  lzp_gfpmul_long #(
+    .Cfg  (Cfg),
+    .req_t(long_req_t),
+    .rsp_t(long_rsp_t)
+  ) u_long (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid_i  (long_req_valid_i),
+    .req_ready_o  (long_req_ready_o),
+    .req_i        (long_req_i),
+    .rsp_valid_o  (long_rsp_valid_o),
+    .rsp_o        (long_rsp_o),
+    .short_idle_i (short_idle),
+    .busy_o       (long_busy),
+    .issue_valid_o(long_issue_valid),
+    .issue_x_o    (long_issue_x),
+    .issue_y_o    (long_issue_y),
+    .part_sum_i   (part_sum),
+    .part_carry_i (part_carry),
+    .digit_valid_o(long_digit_valid),
+    .digit_o      (long_digit),
+    .digit_n0inv_o(long_digit_n0inv),
+    .digit_q_i    (q_next)
+  );
+
   logic unused;
 
   assign unused = ^{curve_i, req_i.acc, req_i.csel, req_i.swap, req_i.imm, req_i.a_secret,
@@ -788,6 +845,17 @@ module lzp_gfpmul
   assert property (update_owned);
   assert property (occupancy_bound);
   assert property (setmod_alone);
+
+  property long_rows_alone;
+    @(posedge clk_i) disable iff (!rst_ni) long_issue_valid |-> row_valid == '0;
+  endproperty
+
+  property long_digit_alone;
+    @(posedge clk_i) disable iff (!rst_ni) long_digit_valid |-> !digit_valid_q;
+  endproperty
+
+  assert property (long_rows_alone);
+  assert property (long_digit_alone);
 `endif
 
 endmodule

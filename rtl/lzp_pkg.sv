@@ -343,6 +343,58 @@ package lzp_pkg;
   localparam int unsigned AluLatency = 3;
 
   // ===========================================================================
+  // Long mode of lzp_gfpmul
+  // ===========================================================================
+
+  localparam int unsigned LongMaxWords = 64;
+  localparam int unsigned LongChunkWidth = 256;
+  localparam int unsigned LongWordsWidth = 7;
+  localparam int unsigned LongWordIdWidth = 6;
+  localparam int unsigned LongChunkIdWidth = 4;
+  localparam int unsigned LongIdWidth = 2;
+
+  // cycles from a fetch on the response port to its data on the request port
+  localparam int unsigned LongFeedLatency = 2;
+
+  typedef enum logic [1:0] {
+    LM_MUL     = 2'd0,
+    LM_PLAIN   = 2'd1,
+    LM_CONTEXT = 2'd2,
+    LM_MODULUS = 2'd3
+  } lzp_lm_op_e;
+
+  // command, qualified by its valid, and the operand feed, which is not
+  typedef struct packed {
+    lzp_lm_op_e                  op;
+    logic                        ctx;
+    logic [LongIdWidth-1:0]      id;
+    logic [LongWordsWidth-1:0]   words;
+    logic [LongChunkIdWidth-1:0] chunk;
+    logic                        secret;
+    logic [LongChunkWidth-1:0]   data;
+    logic [WordWidth-1:0]        feed_a;
+    logic                        feed_a_secret;
+    logic [LongChunkWidth-1:0]   feed_b;
+    logic                        feed_b_secret;
+  } lzp_lm_req_t;
+
+  // operand fetches, and the result chunk qualified by the response valid
+  typedef struct packed {
+    logic                        fetch_a;
+    logic                        fetch_b;
+    logic [LongIdWidth-1:0]      fetch_id;
+    logic                        fetch_ctx;
+    logic [LongWordIdWidth-1:0]  fetch_a_word;
+    logic [LongChunkIdWidth-1:0] fetch_b_chunk;
+    logic [LongIdWidth-1:0]      id;
+    logic                        ctx;
+    logic [LongChunkIdWidth-1:0] chunk;
+    logic                        last;
+    logic                        secret;
+    logic [LongChunkWidth-1:0]   data;
+  } lzp_lm_rsp_t;
+
+  // ===========================================================================
   // AXI4 manager (128-bit data, 64-bit address)
   // ===========================================================================
 

@@ -334,6 +334,14 @@ module lzp_top
     .lat_sqr_o  (lat_g2_sqr)
   );
 
+  // long mode of the prime multiplier, tied off
+  logic        long_ready;
+  logic        long_rsp_valid;
+  lzp_lm_rsp_t long_rsp;
+  logic        unused_long;
+
+  assign unused_long = ^{long_ready, long_rsp_valid, long_rsp};
+
   lzp_gfpmul #(
     .Cfg  (Cfg),
     .req_t(lzp_dp_req_t),
@@ -348,7 +356,14 @@ module lzp_top
     .rsp_valid_o(dp_rsp_valid[int'(U_GFPMUL)]),
     .rsp_o      (dp_rsp[int'(U_GFPMUL)]),
     .lat_p_o    (lat_gp_p),
-    .lat_n_o    (lat_gp_n)
+    .lat_n_o    (lat_gp_n),
+
+    // long products wait for the long-operand memory
+    .long_req_valid_i(1'b0),
+    .long_req_ready_o(long_ready),
+    .long_req_i      ('0),
+    .long_rsp_valid_o(long_rsp_valid),
+    .long_rsp_o      (long_rsp)
   );
 
   lzp_alu #(

@@ -69,7 +69,12 @@ module tb_gfpmul
     .rsp_valid_o(rsp_valid_o),
     .rsp_o      (rsp),
     .lat_p_o    (lat_p_o),
-    .lat_n_o    (lat_n_o)
+    .lat_n_o    (lat_n_o),
+    .long_req_valid_i(1'b0),
+    .long_req_ready_o(),
+    .long_req_i      ('0),
+    .long_rsp_valid_o(),
+    .long_rsp_o      ()
   );
 
   assign rsp_dst_o    = rsp.dst;
