@@ -88,6 +88,8 @@ module lzp_gfpmul_long
     logic [WaitWidth-1:0]      quotient_wait;
     logic                      issued;
     logic                      summed;
+    logic                      queued;
+    logic [CountWidth-1:0]     sign_ready;
   } lane_t;
 
   // one row on its way from the fetch to the accumulator
@@ -619,13 +621,14 @@ module lzp_gfpmul_long
   logic     [  ChunkWidth:0] final_d;
   logic                      final_d_spill;
   logic                      final_ge;
+  logic                      final_proceed;
   logic     [           3:0] final_mod_index;
 
   always_comb begin
     final_start = 1'b0;
     final_pick  = '0;
     for (int l = NumLanes - 1; l >= 0; l--) begin
-      if (lane_q[l].summed) begin
+      if (lane_q[l].queued) begin
         final_start = !final_busy_q;
         final_pick  = lane_id_t'(l);
       end
@@ -647,6 +650,7 @@ module lzp_gfpmul_long
     final_last       = final_lane.plain ? CountWidth'(2 * final_lane.chunks - 1)
                                         : CountWidth'(final_lane.chunks - 1);
     final_done = final_busy_q && final_output_q && (final_chunk_q == final_last);
+    final_proceed = final_output_q || final_lane.summed || (final_chunk_q < final_lane.sign_ready);
 
     chunk = int'(final_chunk_q);
     final_bank = final_lane_q[0];
@@ -706,7 +710,7 @@ module lzp_gfpmul_long
       final_t_carry_q <= 1'b0;
       final_d_carry_q <= 1'b1;
       final_d_spill_q <= 1'b0;
-    end else if (final_busy_q) begin
+    end else if (final_busy_q && final_proceed) begin
       if (final_sign_end) begin
         final_output_q  <= 1'b1;
         final_chunk_q   <= '0;
@@ -777,11 +781,23 @@ module lzp_gfpmul_long
                          | (feed_row.fetch_a & req_i.feed_a_secret);
       end
 
-      if (update_row.valid && update_row.last && update_row.lane == lane_id_t'(l)) begin
-        lane_d[l].summed = 1'b1;
+      // A Montgomery result joins the final pass when the rows of its last word
+      // start, and the sign pass follows those rows chunk by chunk.
+      if (update_row.valid && update_row.lane == lane_id_t'(l)) begin
+        if (update_row.last) begin
+          lane_d[l].summed = 1'b1;
+          lane_d[l].queued = lane_d[l].queued | lane_q[l].plain;
+        end
+        if (update_row.reduce && update_row.window == lane_q[l].windows) begin
+          lane_d[l].sign_ready = update_row.chunk;
+        end
+      end
+      if (any_eligible && winner == lane_id_t'(l) && !lane_q[l].plain
+          && lane_q[l].window == lane_q[l].windows && lane_q[l].step == '0) begin
+        lane_d[l].queued = 1'b1;
       end
       if (final_start && final_pick == lane_id_t'(l)) begin
-        lane_d[l].summed = 1'b0;
+        lane_d[l].queued = 1'b0;
       end
       if (final_done && final_lane_q == lane_id_t'(l)) begin
         lane_d[l].busy = 1'b0;
@@ -821,7 +837,7 @@ module lzp_gfpmul_long
     if (!rst_ni) begin
       rsp_valid_o <= 1'b0;
     end else begin
-      rsp_valid_o <= final_busy_q && final_output_q;
+      rsp_valid_o <= final_busy_q && final_output_q && final_proceed;
     end
   end
 
