@@ -142,6 +142,7 @@ struct Product {
   Words result;
   int chunks_seen = 0;
   uint64_t accepted = 0;
+  uint64_t first_chunk = 0;
   uint64_t finished = 0;
   std::string what;
 };
@@ -350,6 +351,7 @@ class Harness {
       Product& product = found->second;
       int chunk = top_->rsp_chunk_o;
       check(chunk == product.chunks_seen, "result chunks out of order: " + product.what);
+      if (product.chunks_seen == 0) product.first_chunk = cycle();
       Words data = get_words(top_->rsp_data_o, kChunkWords);
       product.result.insert(product.result.end(), data.begin(), data.end());
       product.chunks_seen++;
@@ -517,13 +519,19 @@ double run_dependent(Harness& tb, int words, int count) {
   tb.load_context(0, modulus, words, false);
   mpz_class value = random_below(modulus);
   uint64_t first = 0;
+  uint64_t to_first_chunk = 0;
   for (int i = 0; i < count; i++) {
     tb.clear_done();
     tb.product(0, i % kIds, false, value, value, "dependent");
     if (i == 0) first = tb.cycle();
     tb.drain();
-    if (!tb.done().empty()) value = tb.done().back().expected;
+    if (!tb.done().empty()) {
+      value = tb.done().back().expected;
+      to_first_chunk += tb.done().back().first_chunk - tb.done().back().accepted;
+    }
   }
+  std::printf("lone product s %d: first result chunk %.2f cycles after the accept\n", words,
+              static_cast<double>(to_first_chunk) / count);
   return static_cast<double>(tb.cycle() - first) / count;
 }
 
