@@ -664,9 +664,18 @@ module lzp_gfpmul_long
     final_word = region_base(final_lane_q[1]) + chunk * ChunkWords;
     final_mod_index = final_lane_q[1] ? {1'b1, final_chunk_q[2:0]} : final_chunk_q[3:0];
 
+    final_v = '0;
+    final_kin = '0;
+    for (int c = 0; c < BankWords / ChunkWords; c++) begin
+      if (c * ChunkWords == final_word) begin
+        for (int k = 0; k < ChunkWords; k++) begin
+          final_v[k*Word+:Word]   = v_q[final_bank][c*ChunkWords+k];
+          final_kin[k*Word+:Word] = Word'(kin_q[final_bank][c*ChunkWords+k]);
+        end
+      end
+    end
+
     for (int k = 0; k < ChunkWords; k++) begin
-      final_v[k*Word+:Word]   = v_q[final_bank][final_word+k];
-      final_kin[k*Word+:Word] = Word'(kin_q[final_bank][final_word+k]);
       if (final_chunk_q < final_lane.chunks) begin
         final_m[k*Word+:Word] = modulus_q[final_mod_index][k*Word+:Word];
       end else begin
