@@ -138,6 +138,141 @@ register of row slots keeps the two contexts, which can have different word
 counts, from meeting. The final carry resolve and conditional subtraction take
 two stages and run for every product.
 
+Long Mode
+~~~~~~~~~
+
+The long mode forms Montgomery products of s = 4 to 64 words (CIOS) and plain
+products of up to 32 words on the same four 64x64 multipliers and the same
+quotient multiplier. Long rows are issued only while the short mode is idle,
+and the short mode refuses requests while a long product is in the unit, so
+the short latencies are unchanged. The long-operand memory feeds A a word at
+a time and B a 256-bit chunk at a time, and takes the result in 256-bit
+chunks. The modulus stays in the unit.
+
+The modulus buffer holds 16 chunks of 256 bits. Context 0 uses chunks 0 to 7,
+or all 16 when its length is above 32 words, and context 1 uses chunks 8 to
+15. Each context keeps its length s, its -m^-1 mod 2^64 and a secret tag,
+which is set by the context command and by any tagged modulus chunk.
+
+A product runs in one of four lanes, one per context and accumulator bank.
+Each bank holds 72 words, each a 64-bit value with the 4-bit carry into it
+from the word below, and a row updates a window of six words in one cycle.
+Context 0 uses words 0 to 35 of a bank, or all 72 above 32 words, and
+context 1 words 36 to 71. For each word a_i a lane issues ceil(s/4) rows of
+q(i-1)*M interleaved with ceil(s/4) rows of a_i*B. The first reduction row of
+a word shifts the lane's words down by one. The quotient q_i reaches its
+first row five cycles after the a_i*B row that resolves it, so a lone product
+needs 6 cycles a word when ceil(s/4) is below 3. Rows are chosen four cycles
+ahead of the multipliers, oldest product first, and the other lanes fill the
+cycles it leaves. A product still in its first word of A goes ahead of older
+ones, so that its first quotient is ready when the product before it issues
+its last row. Two products of one context therefore overlap at the boundary,
+and products of the two contexts share the multiplier at any length.
+
+A Montgomery result is read from the lane a chunk a cycle, twice. The first
+pass forms the carry chain of T - M over s + 1 words, and the second returns
+T or T - M, so both cases take the same time. The first pass starts with the
+rows of the last word of A and reads each chunk once no later row can touch
+it, so the first result chunk leaves about ten cycles after the last row.
+One final pass runs at a time, and lanes wait for it in a fixed order. A plain product takes 4 *
+ceil(s/4) words of A (zero above s) with ceil(s/4) rows each and no
+reduction rows. Its low words leave the accumulator one per word of A and are kept in
+the context's other bank, so a plain product holds both lanes of its
+context. Its result is 2 * ceil(s/4) chunks, low chunk first.
+
+The request fields are listed in the table below. The command fields are
+qualified by the request valid, and the feed fields are sampled in fixed
+cycles whatever the valid.
+
+=================  ======  ==================================================
+Field              Bits    Use
+=================  ======  ==================================================
+op                 2       LM_MUL, LM_PLAIN, LM_CONTEXT or LM_MODULUS
+ctx                1       context
+id                 2       product number, returned with fetches and results
+words              7       LM_CONTEXT: length s, held to 4 to 64 (context 1 to
+                           32)
+chunk              4       LM_MODULUS: modulus chunk of the context
+secret             1       LM_CONTEXT and LM_MODULUS: context tag, product
+                           commands: result tag
+data               256     LM_MODULUS: modulus chunk, LM_CONTEXT: -m^-1 mod
+                           2^64 in bits 63 to 0
+feed_a             64      word of A
+feed_a_secret      1       tag of that word
+feed_b             256     chunk of B
+feed_b_secret      1       tag of that chunk
+=================  ======  ==================================================
+
+The response fields are listed in the table below. The result fields are
+qualified by the response valid.
+
+=================  ======  ==================================================
+Field              Bits    Use
+=================  ======  ==================================================
+fetch_a            1       word fetch_a_word of A is wanted
+fetch_b            1       chunk fetch_b_chunk of B is wanted
+fetch_id           2       product of the fetches
+fetch_ctx          1       context of the fetches
+fetch_a_word       6       word index i
+fetch_b_chunk      4       chunk index j
+id, ctx            2, 1    product of the result chunk
+chunk              4       result chunk index, 0 first
+last               1       last chunk of the product
+secret             1       result tag
+data               256     result chunk
+=================  ======  ==================================================
+
+The timing of the port is given in the table below. Cycle F is a cycle in
+which a fetch is shown on the response.
+
+=======================  ====================================================
+Event                    Cycle and rule
+=======================  ====================================================
+Command accepted         valid and ready in one cycle. LM_MUL waits for a free
+                         lane of its context, LM_PLAIN for both, LM_CONTEXT
+                         and LM_MODULUS for an idle context. LM_MUL and
+                         LM_PLAIN also wait while the short mode is busy or
+                         has a request
+First fetch              2 cycles after the accept at the earliest
+Feed data                exactly F + 2, the A word and the B chunk in the same
+                         cycle when both were fetched in F
+Result chunks            one a cycle, chunk 0 to the last, no gaps
+Backpressure             none on fetches and results, which the memory must
+                         serve and take in every cycle
+=======================  ====================================================
+
+The rules below are not checked by the unit beyond its assertions. LM_CONTEXT
+must come before the LM_MODULUS chunks of a context, because chunk words at
+and above s are stored as zero. Context 1 must not be used while context 0
+is longer than 32 words, and context 0 must not be given more than 32 words
+while context 1 has a product in flight. Words of B at and above s are ignored. A plain
+product is limited to 32 words. The result tag is the OR of the command's tag,
+the context tag and the tags of every fed word.
+
+The periods measured by ``make test-gfpmul-long`` are listed in the table
+below, as cycles per product from the last result of one product to the last
+result of a later one. The test fails a period above C(s). A period can come
+out slightly below C(s) because the first rows of a product are issued
+before the product ahead of it ends.
+
+==============================  =========  ========
+Stream                          Measured   C(s)
+==============================  =========  ========
+s = 16, back to back            127.6      128
+s = 32, back to back            511.2      512
+s = 64, back to back            2,044      2,048
+s = 8, two contexts in turn     31.8       32
+s = 16, dependent squarings     142.8      128
+s = 32, dependent squarings     529.8      512
+s = 64, dependent squarings     2,073.7    2,048
+==============================  =========  ========
+
+A dependent product is offered one cycle after the last result chunk of the
+one before, so its figure counts the final passes and every result chunk.
+The drain beyond C(s) is 15, 18 and 26 cycles at s = 16, 32 and 64. The first
+result chunk of a lone product leaves 140, 523 and 2,059 cycles after its
+accept.
+
 Sequencer
 =========
 
@@ -231,14 +366,16 @@ Timing
 The design was synthesized at the ASAP7 slow corner against ``syn/lzp.sdc``
 (2,604 ps, 30 % of the period at the ports). The figures below are the
 synthesis tool's estimate including a layout allowance. The layout of each
-unit is described in Lanzhou-PKA Layout.
+unit is described in Lanzhou-PKA Layout. The lzp_gfpmul row includes the long
+mode. The lzp_top row was measured before the long mode was added and has
+not been run since, and neither has the layout of lzp_gfpmul.
 
 ===============  ========================  ===========  ==================================
 Module           Cells (registers)         Slack (ps)   Make target
 ===============  ========================  ===========  ==================================
 lzp_top          515,594 (64,628)          +48          ``make synth``
 lzp_gf2mul       192,718 (9,305)           +91          ``make synth-unit UNIT=lzp_gf2mul``
-lzp_gfpmul       109,908 (19,841)          +42          ``make synth-unit UNIT=lzp_gfpmul``
+lzp_gfpmul       220,595 (35,857)          +25          ``make synth-unit UNIT=lzp_gfpmul``
 lzp_alu          34,440 (4,734)            +85          ``make synth-unit UNIT=lzp_alu``
 lzp_inv          55,013 (6,619)            +104         ``make synth-unit UNIT=lzp_inv``
 ===============  ========================  ===========  ==================================

@@ -97,6 +97,11 @@ except 8 reads in flight, which no test reaches.
   Montgomery multiplier for odd moduli up to 576 bits, 576-bit modular ALU,
   constant-time inverter (binary extended Euclid in 2m steps, prime
   divsteps), entropy unit with rejection sampling and blinding.
+- Long mode of the Montgomery multiplier, the first part of the long-integer
+  datapath: products of 4 to 64 words and plain products of up to 32 words,
+  with a 4,096-bit modulus buffer of two contexts (Lanzhou-PKA Architecture,
+  section Long Mode). It is exercised by its unit test only, because its port
+  is tied off at the top until the long-operand memory is built.
 
 ## 3. Build and test
 
@@ -212,6 +217,11 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
+| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and no planted bug covers it yet |
+| The long mode roughly doubles the Montgomery multiplier | the unit grew from 109,908 to 220,595 cells (19,841 to 35,857 registers) in the synthesis estimate, and its slack at 384 MHz fell from 42 to 25 ps on a path of the short mode's final stage (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
+| Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
+| A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
+| The context rules of the long port are checked by assertions only | using context 1 while context 0 is longer than 32 words, or lengthening context 0 beyond 32 words while context 1 has a product in flight, gives wrong results without an error |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
 | The stress scenario judges QUIESCE and ring resets by a record's AW, not by its issue to the record writer | a record reaches AW three cycles after its issue and waits further behind job stores, so a record issued before the edge can be flagged; the checks allow one cycle (`stress_long_1` and `stress_short_1` pass) |
 | The stress scenario's interrupt model compares U with COAL_CNT only at a record handshake | the specification compares at every edge, so a COAL_CNT written below a running U fires at once; the scenario writes COAL_CNT only on an idle ring, and the host unit test `coalesce_lowered` checks the rule |
