@@ -36,6 +36,10 @@ CI_FIRST := test-top-long coverage test-seq-long test-seq-rtl test-seq mutants-c
 
 ci: $(CI_FIRST) lint test elab formal mutants-ci coverage
 
+# The long-integer unit is not yet instantiated in lzp_top, so it is linted
+# as a second top on the files it uses.
+BN_LINT_FILES := $(filter rtl/lzp_pkg.sv rtl/lzp_ram_tiles.sv rtl/lzp_ram_1rw.sv rtl/lzp_bn%,$(RTL_FILES))
+
 # Verilator and slang on both shipped builds (simulation models and macros),
 # and the formatter, which must leave every RTL file as it is
 lint:
@@ -43,6 +47,10 @@ lint:
 	$(VERILATOR_LINT) --top-module lzp_top -DSYNTHESIS lint/waivers.vlt $(MACROS) $(RTL_FILES)
 	$(SLANG) --top lzp_top $(RTL_FILES)
 	$(SLANG) --top lzp_top -DSYNTHESIS $(MACROS) $(RTL_FILES)
+	$(VERILATOR_LINT) --top-module lzp_bn lint/waivers.vlt $(BN_LINT_FILES)
+	$(VERILATOR_LINT) --top-module lzp_bn -DSYNTHESIS lint/waivers.vlt $(MACROS) $(BN_LINT_FILES)
+	$(SLANG) --top lzp_bn $(BN_LINT_FILES)
+	$(SLANG) --top lzp_bn -DSYNTHESIS $(MACROS) $(BN_LINT_FILES)
 	$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify --inplace $(RTL_FILES)
 	@echo "lint: passed"
 

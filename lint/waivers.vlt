@@ -19,6 +19,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lzp_ram_1rw.sv" -match "*UseMacro*"
 // Every unit takes the configuration struct, and the entropy unit needs none of
 // its counts.
 lint_off -rule UNUSEDPARAM -file "*rtl/lzp_rand.sv" -match "*Cfg*"
+lint_off -rule UNUSEDPARAM -file "*rtl/lzp_bn_exec.sv" -match "*Cfg*"
+lint_off -rule UNUSEDPARAM -file "*rtl/lzp_bn_feed.sv" -match "*Cfg*"
 
 // The dispatch request and the curve parameters are broadcast to every unit,
 // and each unit reads only the fields that its operations use.

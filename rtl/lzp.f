@@ -24,6 +24,10 @@ rtl/lzp_inv.sv
 rtl/lzp_rand.sv
 rtl/lzp_keystore.sv
 rtl/lzp_curvetab.sv
+rtl/lzp_bn_mem.sv
+rtl/lzp_bn_exec.sv
+rtl/lzp_bn_feed.sv
+rtl/lzp_bn.sv
 rtl/lzp_seq_rom_pkg.sv
 rtl/lzp_seq_rom_curve.sv
 rtl/lzp_seq_rom_shared.sv

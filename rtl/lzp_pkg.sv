@@ -21,6 +21,12 @@ package lzp_pkg;
     int unsigned AxiIdWidth;
     int unsigned MaxReadsInFlight;
     int unsigned ScalarWidth;
+    int unsigned BnWords;
+    int unsigned BnWordWidth;
+    int unsigned BnRegionWords;
+    int unsigned LongMaxBits;
+    int unsigned LongContexts;
+    int unsigned BnQueueDepth;
   } lzp_cfg_t;
 
   localparam lzp_cfg_t LzpCfg = '{
@@ -35,7 +41,13 @@ package lzp_pkg;
       AxiAddrWidth: 64,
       AxiIdWidth: 4,
       MaxReadsInFlight: 8,
-      ScalarWidth: 640
+      ScalarWidth: 640,
+      BnWords: 512,
+      BnWordWidth: 256,
+      BnRegionWords: 8,
+      LongMaxBits: 4096,
+      LongContexts: 2,
+      BnQueueDepth: 4
   };
 
   // ===========================================================================
@@ -341,6 +353,161 @@ package lzp_pkg;
 
   // fixed ALU latency, issue to use
   localparam int unsigned AluLatency = 3;
+
+  // ===========================================================================
+  // Long mode of lzp_gfpmul
+  // ===========================================================================
+
+  localparam int unsigned LongMaxWords = 64;
+  localparam int unsigned LongChunkWidth = 256;
+  localparam int unsigned LongWordsWidth = 7;
+  localparam int unsigned LongWordIdWidth = 6;
+  localparam int unsigned LongChunkIdWidth = 4;
+  localparam int unsigned LongIdWidth = 2;
+
+  // cycles from a fetch on the response port to its data on the request port
+  localparam int unsigned LongFeedLatency = 2;
+
+  typedef enum logic [1:0] {
+    LM_MUL     = 2'd0,
+    LM_PLAIN   = 2'd1,
+    LM_CONTEXT = 2'd2,
+    LM_MODULUS = 2'd3
+  } lzp_lm_op_e;
+
+  // command, qualified by its valid, and the operand feed, which is not
+  typedef struct packed {
+    lzp_lm_op_e                  op;
+    logic                        ctx;
+    logic [LongIdWidth-1:0]      id;
+    logic [LongWordsWidth-1:0]   words;
+    logic [LongChunkIdWidth-1:0] chunk;
+    logic                        secret;
+    logic [LongChunkWidth-1:0]   data;
+    logic [WordWidth-1:0]        feed_a;
+    logic                        feed_a_secret;
+    logic [LongChunkWidth-1:0]   feed_b;
+    logic                        feed_b_secret;
+  } lzp_lm_req_t;
+
+  // operand fetches, and the result chunk qualified by the response valid
+  typedef struct packed {
+    logic                        fetch_a;
+    logic                        fetch_b;
+    logic [LongIdWidth-1:0]      fetch_id;
+    logic                        fetch_ctx;
+    logic [LongWordIdWidth-1:0]  fetch_a_word;
+    logic [LongChunkIdWidth-1:0] fetch_b_chunk;
+    logic [LongIdWidth-1:0]      id;
+    logic                        ctx;
+    logic [LongChunkIdWidth-1:0] chunk;
+    logic                        last;
+    logic                        secret;
+    logic [LongChunkWidth-1:0]   data;
+  } lzp_lm_rsp_t;
+
+  // ===========================================================================
+  // Long-integer unit
+  // ===========================================================================
+
+  localparam int unsigned BnWordWidth = 256;
+  localparam int unsigned BnAddrWidth = 9;
+  localparam int unsigned BnBankAddrWidth = 8;
+  localparam int unsigned BnRegionWidth = 6;
+  localparam int unsigned BnLenWidth = 5;
+  localparam int unsigned BnBitWidth = 13;
+
+  typedef logic [BnWordWidth-1:0] bn_word_t;
+  typedef logic [BnAddrWidth-1:0] bn_addr_t;
+  typedef logic [BnRegionWidth-1:0] bn_region_t;
+  typedef logic [BnLenWidth-1:0] bn_len_t;
+  typedef logic [BnBitWidth-1:0] bn_bit_t;
+
+  typedef enum logic [4:0] {
+    BN_LCOPY  = 5'd0,
+    BN_LSET   = 5'd1,
+    BN_LZERO  = 5'd2,
+    BN_LRANGE = 5'd3,
+    BN_LCMP   = 5'd4,
+    BN_LADD   = 5'd5,
+    BN_LSUB   = 5'd6,
+    BN_LCSUB  = 5'd7,
+    BN_LDBL   = 5'd8,
+    BN_LCUR   = 5'd9,
+    BN_LWSEL  = 5'd10,
+    BN_LBIT   = 5'd11,
+    BN_LMODLD = 5'd12,
+    BN_LMUL   = 5'd13,
+    BN_LSQR   = 5'd14,
+    BN_LMULW  = 5'd15,
+    BN_LPMUL  = 5'd16
+  } lzp_bn_op_e;
+
+  // long instruction with its lengths resolved by the sequencer
+  typedef struct packed {
+    lzp_bn_op_e                op;
+    logic                      ctx;
+    bn_region_t                a;
+    bn_region_t                b;
+    bn_region_t                d;
+    bn_len_t                   words;
+    logic [LongWordsWidth-1:0] long_words;
+    bn_bit_t                   index;
+    logic                      bit_mode;
+  } lzp_bn_req_t;
+
+  // flags of one finished long instruction
+  typedef struct packed {
+    lzp_bn_op_e           op;
+    logic [FlagWidth-1:0] flags;
+  } lzp_bn_rsp_t;
+
+  // word streams of lzp_bn_exec
+  typedef enum logic [3:0] {
+    BS_COPY  = 4'd0,
+    BS_SET   = 4'd1,
+    BS_ZERO  = 4'd2,
+    BS_RANGE = 4'd3,
+    BS_CMP   = 4'd4,
+    BS_ADD   = 4'd5,
+    BS_SUB   = 4'd6,
+    BS_CSUB  = 4'd7,
+    BS_DBL   = 4'd8,
+    BS_READ  = 4'd9,
+    BS_MOD   = 4'd10
+  } lzp_bn_stream_e;
+
+  typedef struct packed {
+    lzp_bn_stream_e kind;
+    bn_len_t        words;
+    bn_addr_t       a;
+    bn_addr_t       b;
+    bn_addr_t       d;
+    bn_bit_t        index;
+    logic           secret;
+  } lzp_bn_stream_t;
+
+  // flags of the long operations (FlagError marks a fault)
+  localparam int unsigned BnFlagZero = 0;
+  localparam int unsigned BnFlagBorrow = 1;
+  localparam int unsigned BnFlagEqual = 2;
+  localparam int unsigned BnFlagOdd = 0;
+  localparam int unsigned BnFlagTop = 1;
+  localparam int unsigned BnFlagFits = 2;
+  localparam int unsigned BnFlagBit = 0;
+
+  // whole-word port of the transfers
+  typedef struct packed {
+    logic     write;
+    bn_addr_t addr;
+    logic     secret;
+    bn_word_t data;
+  } lzp_bn_dma_req_t;
+
+  typedef struct packed {
+    logic     secret;
+    bn_word_t data;
+  } lzp_bn_dma_rsp_t;
 
   // ===========================================================================
   // AXI4 manager (128-bit data, 64-bit address)
