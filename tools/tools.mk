@@ -58,6 +58,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(GATESYN_LINT) --top lzp_top $(addprefix --ours ,$(wildcard syn/macros/*.sv)) --empty-blackboxes \
 	  $(RTL_FILES) > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
+	$(GATESYN_LINT) --top lzp_bn $(addprefix --ours ,$(wildcard syn/macros/*.sv)) --empty-blackboxes \
+	  $(RTL_FILES) > $(BUILD)/elab/lint_bn.log 2>&1 || { cat $(BUILD)/elab/lint_bn.log; exit 1; }
 	@echo "elab: passed"
 
 .PHONY: synth-unit synth elab
