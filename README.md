@@ -140,7 +140,7 @@ runs them side by side. A part is run alone as `make test-seq-rtl.<part>`
 One unit test is run as `make test-<unit>` (for example `make test-alu`),
 and one top-level case as given in Lanzhou-PKA Top Testbench, section
 Running. The harnesses need OpenSSL's libcrypto (`libssl-dev`), and
-`.ci/run` installs it. The tools behind each target and their versions are
+`.ci/run` installs it. `make test-bn` needs GMP (`libgmp-dev`) as well. The tools behind each target and their versions are
 listed in Tools of the Project, in `tools/`.
 
 ## 4. Measured results
@@ -195,6 +195,11 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Item | Reason |
 |---|---|
 | The long-integer programs MODEXP_PUB and MODEXP are specified (Lanzhou-PKA Interface Specification, section Long-Integer Programs) and not built | their opcodes 0x09 and 0x0A complete with BAD_OPCODE and a cycle count of 0, as every opcode above 0x08 does today, and VERSION reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched there |
+| The long-integer unit `lzp_bn` is built alone and is not instantiated in `lzp_top` | `make test-bn` checks its streams, cursor, scrub and transfer port against GMP and its product feed against a testbench model of the multiplier's long-mode port, not against the multiplier. `make lint` and `make elab` take it as a second top |
+| `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
+| A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits, and the blinding product r*(m - 1) at s = 64 returns 17 chunks. LPMUL is not exercised by `make test-bn` |
+| A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
+| The blinding word of `lzp_rand` has no write port into bnmem yet | the transfer port can carry it once `lzp_dma` and `lzp_rand` are changed |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time has not come back to half an hour | A full `.ci/run` took 65.5 minutes (19,100 CPU seconds) on an 8-core machine that also ran other work, and its longest job was the coverage run of `test-seq-rtl`, one process of about 50 minutes. The three sequencer tests now run as parts, one process each. Measured one run at a time on an 8-core machine at a load average of 20 to 30, the coverage run of `test-seq-rtl` took 3,029 s in one process and 566 s in its longest part (`make coverage`, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 861 s in one process and 119 s in its longest part, and `make test-seq-long` 661 s and 212 s. A full `.ci/run` of the tree as it stands, in a clean clone, took 59.6 minutes (22,100 CPU seconds) and passed, on an 8-core machine that also ran equal-count cases at the lowest priority. The longest single jobs left are the top-level cases `ring_index_wrap` and `cycles_prime_ops`, of 28 and 23 minutes in a loaded `.ci/run` (`make test-top-long`), which CI now starts first. The tests under the simulator and the coverage runs under Verilator run the same cases twice, and they cannot share a build, because the simulator counts no line or branch coverage |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps; it was checked on a small prime-order curve by a script that is not kept, and the tail costs about 67 x 9 extra products a job |
