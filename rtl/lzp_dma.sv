@@ -50,7 +50,14 @@ module lzp_dma
   output logic                    job_idle_o,
   output logic                    bus_error_o,
   output logic                    store_refused_o,
-  output logic [Cfg.NumRings-1:0] ring_busy_o
+  output logic [Cfg.NumRings-1:0] ring_busy_o,
+
+  // long operands in bnmem
+  output logic            bn_valid_o,
+  input  logic            bn_ready_i,
+  output lzp_bn_dma_req_t bn_req_o,
+  input  logic            bn_rsp_valid_i,
+  input  lzp_bn_dma_rsp_t bn_rsp_i
 );
 
   // ===========================================================================
@@ -374,5 +381,15 @@ module lzp_dma
   no_store_while_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_refused |-> !accept_store);
 `endif
+
+  // ===========================================================================
+  // Long transfers, not yet driven
+  // ===========================================================================
+
+  logic unused_bn;
+
+  assign bn_valid_o = 1'b0;
+  assign bn_req_o   = '0;
+  assign unused_bn  = ^{bn_ready_i, bn_rsp_valid_i, bn_rsp_i};
 
 endmodule

@@ -102,7 +102,9 @@ package lzp_pkg;
     OP_SIGN       = 8'h05,
     OP_VERIFY     = 8'h06,
     OP_POINT_MUL  = 8'h07,
-    OP_X25519     = 8'h08
+    OP_X25519     = 8'h08,
+    OP_MODEXP_PUB = 8'h09,
+    OP_MODEXP     = 8'h0A
   } lzp_opcode_e;
 
   // descriptor flag bits
@@ -110,23 +112,26 @@ package lzp_pkg;
   localparam int unsigned FlagInBig = 1;
   localparam int unsigned FlagOutBig = 2;
   localparam int unsigned FlagKeyInSlot = 3;
+  localparam int unsigned FlagPrime = 4;
 
   typedef enum logic [StatusWidth-1:0] {
-    ST_OK             = 8'h00,
-    ST_VERIFY_FAIL    = 8'h01,
-    ST_DESC_ERROR     = 8'h02,
-    ST_BUS_ERROR      = 8'h03,
-    ST_BAD_OPCODE     = 8'h04,
-    ST_BAD_CURVE      = 8'h05,
-    ST_KEY_ERROR      = 8'h06,
-    ST_POINT_INVALID  = 8'h07,
-    ST_POINT_INFINITY = 8'h08,
-    ST_FAULT          = 8'h09,
-    ST_CURVE_ERROR    = 8'h0A,
-    ST_ENTROPY_ERROR  = 8'h0B,
-    ST_ABORTED        = 8'h0C,
-    ST_KEY_ZEROIZED   = 8'h0D,
-    ST_SCALAR_RANGE   = 8'h0E
+    ST_OK              = 8'h00,
+    ST_VERIFY_FAIL     = 8'h01,
+    ST_DESC_ERROR      = 8'h02,
+    ST_BUS_ERROR       = 8'h03,
+    ST_BAD_OPCODE      = 8'h04,
+    ST_BAD_CURVE       = 8'h05,
+    ST_KEY_ERROR       = 8'h06,
+    ST_POINT_INVALID   = 8'h07,
+    ST_POINT_INFINITY  = 8'h08,
+    ST_FAULT           = 8'h09,
+    ST_CURVE_ERROR     = 8'h0A,
+    ST_ENTROPY_ERROR   = 8'h0B,
+    ST_ABORTED         = 8'h0C,
+    ST_KEY_ZEROIZED    = 8'h0D,
+    ST_SCALAR_RANGE    = 8'h0E,
+    ST_OPERAND_INVALID = 8'h0F,
+    ST_LENGTH_ERROR    = 8'h10
   } lzp_status_e;
 
   // ===========================================================================
@@ -335,10 +340,22 @@ package lzp_pkg;
   localparam logic [UnitOpWidth-1:0] RN_FIELD = 5'd1;
   localparam logic [UnitOpWidth-1:0] RN_BLIND = 5'd2;
   localparam logic [UnitOpWidth-1:0] RN_WORD = 5'd3;
+  localparam logic [UnitOpWidth-1:0] RN_LWORD = 5'd4;
 
   // lzp_dma
   localparam logic [UnitOpWidth-1:0] DM_LOAD = 5'd0;
   localparam logic [UnitOpWidth-1:0] DM_STORE = 5'd1;
+  localparam logic [UnitOpWidth-1:0] DM_LLOAD = 5'd2;
+  localparam logic [UnitOpWidth-1:0] DM_LSTORE = 5'd3;
+
+  // Long transfers name a pointer, a bnmem region and a length in imm, and
+  // the byte order comes from IN_BIG or OUT_BIG as for short operands.
+  localparam int unsigned DmLongPointerLsb = 0;
+  localparam int unsigned DmLongRegionLsb = 3;
+  localparam int unsigned DmLongExpLen = 9;
+
+  // RN_LWORD draws one entropy word into word 0 of the region in imm
+  localparam int unsigned RnLongRegionLsb = 0;
 
   // lzp_keystore
   localparam logic [UnitOpWidth-1:0] KS_READ = 5'd0;
@@ -495,6 +512,10 @@ package lzp_pkg;
   localparam int unsigned BnFlagTop = 1;
   localparam int unsigned BnFlagFits = 2;
   localparam int unsigned BnFlagBit = 0;
+
+  // lengths of a long job in the reserved field, descriptor bytes 4 to 7
+  localparam int unsigned DescModBitsLsb = 0;
+  localparam int unsigned DescExpBitsLsb = 16;
 
   // whole-word port of the transfers
   typedef struct packed {

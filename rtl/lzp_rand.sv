@@ -37,7 +37,12 @@ module lzp_rand
   output lzp_scalar_rsp_t scalar_o,
 
   // no entropy word within the timeout
-  output logic timeout_o
+  output logic timeout_o,
+
+  // blinding word into bnmem
+  output logic            bn_valid_o,
+  input  logic            bn_ready_i,
+  output lzp_bn_dma_req_t bn_req_o
 );
 
   localparam int unsigned ChunkWidth = 32;
@@ -454,5 +459,15 @@ module lzp_rand
       state_q == StDraw
   ));
 `endif
+
+  // ===========================================================================
+  // Blinding word of the long path, not yet driven
+  // ===========================================================================
+
+  logic unused_bn;
+
+  assign bn_valid_o = 1'b0;
+  assign bn_req_o   = '0;
+  assign unused_bn  = bn_ready_i;
 
 endmodule

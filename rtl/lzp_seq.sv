@@ -79,7 +79,19 @@ module lzp_seq
   input  logic store_refused_i,
   input  logic entropy_timeout_i,
   input  logic dma_idle_i,
-  output logic fault_zero_o
+  output logic fault_zero_o,
+
+  // long-integer unit
+  output logic        bn_req_valid_o,
+  input  logic        bn_req_ready_i,
+  output lzp_bn_req_t bn_req_o,
+  input  logic        bn_rsp_valid_i,
+  input  lzp_bn_rsp_t bn_rsp_i,
+  input  logic        bn_idle_i,
+  output logic        bn_flush_o,
+  output logic        bn_scrub_o,
+  input  logic        bn_scrub_busy_i,
+  input  logic        bn_error_i
 );
 
   // ===========================================================================
@@ -251,5 +263,18 @@ module lzp_seq
   a_quiet_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> job_active_o);
 `endif
+
+  // ===========================================================================
+  // Long-integer unit, not yet driven
+  // ===========================================================================
+
+  logic unused_bn;
+
+  assign bn_req_valid_o = 1'b0;
+  assign bn_req_o = '0;
+  assign bn_flush_o = 1'b0;
+  assign bn_scrub_o = 1'b0;
+  assign unused_bn      = ^{bn_req_ready_i, bn_rsp_valid_i, bn_rsp_i, bn_idle_i, bn_scrub_busy_i,
+                            bn_error_i};
 
 endmodule

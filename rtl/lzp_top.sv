@@ -81,7 +81,7 @@ module lzp_top
   logic            [ Cfg.NumRings-1:0] ring_reset;
   logic            [ Cfg.NumSlots-1:0] slot_valid;
   logic            [ Cfg.NumSlots-1:0] slot_scrub;
-  ring_t                               slot_owner      [Cfg.NumSlots];
+  ring_t                               slot_owner       [Cfg.NumSlots];
   logic                                scrub_done;
   logic            [Cfg.NumCurves-1:0] curve_valid;
 
@@ -115,7 +115,27 @@ module lzp_top
   logic            [     NumUnits-1:0] dp_ready;
   logic            [     NumUnits-1:0] dp_rsp_valid;
   logic            [     NumUnits-1:0] dp_rsp_ready;
-  lzp_dp_rsp_t                         dp_rsp          [    NumUnits];
+  lzp_dp_rsp_t                         dp_rsp           [    NumUnits];
+
+  // long-integer unit
+  logic                                bn_req_valid;
+  logic                                bn_req_ready;
+  lzp_bn_req_t                         bn_req;
+  logic                                bn_rsp_valid;
+  lzp_bn_rsp_t                         bn_rsp;
+  logic                                bn_idle;
+  logic                                bn_flush;
+  logic                                bn_scrub;
+  logic                                bn_scrub_busy;
+  logic                                bn_error;
+  logic                                dma_bn_valid;
+  logic                                dma_bn_ready;
+  lzp_bn_dma_req_t                     dma_bn_req;
+  logic                                rand_bn_valid;
+  logic                                rand_bn_ready;
+  lzp_bn_dma_req_t                     rand_bn_req;
+  logic                                bn_dma_rsp_valid;
+  lzp_bn_dma_rsp_t                     bn_dma_rsp;
 
   // unit side signals
   logic            [ LatencyWidth-1:0] lat_g2_mul;
@@ -230,7 +250,12 @@ module lzp_top
     .job_idle_o       (dma_idle),
     .bus_error_o      (bus_error),
     .store_refused_o  (store_refused),
-    .ring_busy_o      (ring_busy)
+    .ring_busy_o      (ring_busy),
+    .bn_valid_o       (dma_bn_valid),
+    .bn_ready_i       (dma_bn_ready),
+    .bn_req_o         (dma_bn_req),
+    .bn_rsp_valid_i   (bn_dma_rsp_valid),
+    .bn_rsp_i         (bn_dma_rsp)
   );
 
   // ===========================================================================
@@ -291,7 +316,17 @@ module lzp_top
     .store_refused_i  (store_refused),
     .entropy_timeout_i(entropy_timeout),
     .dma_idle_i       (dma_idle),
-    .fault_zero_o     (fault_zero)
+    .fault_zero_o     (fault_zero),
+    .bn_req_valid_o   (bn_req_valid),
+    .bn_req_ready_i   (bn_req_ready),
+    .bn_req_o         (bn_req),
+    .bn_rsp_valid_i   (bn_rsp_valid),
+    .bn_rsp_i         (bn_rsp),
+    .bn_idle_i        (bn_idle),
+    .bn_flush_o       (bn_flush),
+    .bn_scrub_o       (bn_scrub),
+    .bn_scrub_busy_i  (bn_scrub_busy),
+    .bn_error_i       (bn_error)
   );
 
   lzp_rf #(
@@ -334,13 +369,56 @@ module lzp_top
     .lat_sqr_o  (lat_g2_sqr)
   );
 
-  // long mode of the prime multiplier, tied off
-  logic        long_ready;
-  logic        long_rsp_valid;
-  lzp_lm_rsp_t long_rsp;
-  logic        unused_long;
+  // ===========================================================================
+  // Long-integer unit
+  // ===========================================================================
 
-  assign unused_long = ^{long_ready, long_rsp_valid, long_rsp};
+  logic            long_valid;
+  logic            long_ready;
+  lzp_lm_req_t     long_req;
+  logic            long_rsp_valid;
+  lzp_lm_rsp_t     long_rsp;
+  logic            bn_dma_valid;
+  logic            bn_dma_ready;
+  lzp_bn_dma_req_t bn_dma_req;
+  logic            unused_span;
+
+  // The programs never draw the blinding word during a transfer, so the two
+  // writers of bnmem share its transfer port without arbitration.
+  assign bn_dma_valid  = dma_bn_valid || rand_bn_valid;
+  assign bn_dma_req    = rand_bn_valid ? rand_bn_req : dma_bn_req;
+  assign dma_bn_ready  = bn_dma_ready && !rand_bn_valid;
+  assign rand_bn_ready = bn_dma_ready;
+
+  lzp_bn #(
+    .Cfg(Cfg)
+  ) u_bn (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (bn_req_valid),
+    .req_ready_o      (bn_req_ready),
+    .req_i            (bn_req),
+    .rsp_valid_o      (bn_rsp_valid),
+    .rsp_o            (bn_rsp),
+    .idle_o           (bn_idle),
+    .flush_i          (bn_flush),
+    .scrub_i          (bn_scrub),
+    .scrub_busy_o     (bn_scrub_busy),
+    .lm_valid_o       (long_valid),
+    .lm_ready_i       (long_ready),
+    .lm_req_o         (long_req),
+    .lm_rsp_valid_i   (long_rsp_valid),
+    .lm_rsp_i         (long_rsp),
+    .dma_valid_i      (bn_dma_valid),
+    .dma_ready_o      (bn_dma_ready),
+    .dma_req_i        (bn_dma_req),
+    .dma_rsp_valid_o  (bn_dma_rsp_valid),
+    .dma_rsp_o        (bn_dma_rsp),
+    .dma_span_addr_i  ('0),
+    .dma_span_words_i ('0),
+    .dma_span_secret_o(unused_span),
+    .error_o          (bn_error)
+  );
 
   lzp_gfpmul #(
     .Cfg  (Cfg),
@@ -358,10 +436,9 @@ module lzp_top
     .lat_p_o    (lat_gp_p),
     .lat_n_o    (lat_gp_n),
 
-    // long products wait for the long-operand memory
-    .long_req_valid_i(1'b0),
+    .long_req_valid_i(long_valid),
     .long_req_ready_o(long_ready),
-    .long_req_i      ('0),
+    .long_req_i      (long_req),
     .long_rsp_valid_o(long_rsp_valid),
     .long_rsp_o      (long_rsp)
   );
@@ -418,7 +495,10 @@ module lzp_top
     .rsp_o         (dp_rsp[int'(U_RAND)]),
     .scalar_valid_o(scalar_valid),
     .scalar_o      (scalar),
-    .timeout_o     (entropy_timeout)
+    .timeout_o     (entropy_timeout),
+    .bn_valid_o    (rand_bn_valid),
+    .bn_ready_i    (rand_bn_ready),
+    .bn_req_o      (rand_bn_req)
   );
 
   // ===========================================================================

@@ -220,7 +220,12 @@ module lzp_dma_tb
     .job_idle_o        (job_idle_o),
     .bus_error_o       (bus_error_o),
     .store_refused_o   (store_refused_o),
-    .ring_busy_o       (ring_busy_o)
+    .ring_busy_o       (ring_busy_o),
+    .bn_valid_o        (),
+    .bn_ready_i        (1'b0),
+    .bn_req_o          (),
+    .bn_rsp_valid_i    (1'b0),
+    .bn_rsp_i          ('0)
   );
 
 endmodule

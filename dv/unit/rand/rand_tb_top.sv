@@ -84,7 +84,10 @@ module rand_tb_top
     .rsp_o         (rsp),
     .scalar_valid_o(scalar_valid_o),
     .scalar_o      (scalar),
-    .timeout_o     (timeout_o)
+    .timeout_o     (timeout_o),
+    .bn_valid_o    (),
+    .bn_ready_i    (1'b1),
+    .bn_req_o      ()
   );
 
   assign rsp_dst_o      = rsp.dst;

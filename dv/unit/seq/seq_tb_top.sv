@@ -312,6 +312,16 @@ module seq_tb_top
     .entropy_timeout_i(entropy_timeout_i || timeout),
     .dma_idle_i       (dma_idle_i),
     .fault_zero_o     (fault_zero),
+    .bn_req_valid_o   (),
+    .bn_req_ready_i   (1'b0),
+    .bn_req_o         (),
+    .bn_rsp_valid_i   (1'b0),
+    .bn_rsp_i         ('0),
+    .bn_idle_i        (1'b1),
+    .bn_flush_o       (),
+    .bn_scrub_o       (),
+    .bn_scrub_busy_i  (1'b0),
+    .bn_error_i       (1'b0),
     .withdraw_o       (withdraw_o)
   );
 
@@ -423,7 +433,10 @@ module seq_tb_top
     .rsp_o         (rn_rsp),
     .scalar_valid_o(scalar_valid),
     .scalar_o      (scalar),
-    .timeout_o     (timeout)
+    .timeout_o     (timeout),
+    .bn_valid_o    (),
+    .bn_ready_i    (1'b1),
+    .bn_req_o      ()
   );
 
   lzp_keystore u_keystore (
