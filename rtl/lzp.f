@@ -44,6 +44,7 @@ rtl/lzp_seq_ctrl.sv
 rtl/lzp_seq.sv
 rtl/lzp_dma_read.sv
 rtl/lzp_dma_write.sv
+rtl/lzp_dma_bn.sv
 rtl/lzp_dma.sv
 rtl/lzp_host_ring.sv
 rtl/lzp_host_regs.sv

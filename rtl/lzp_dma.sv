@@ -69,10 +69,12 @@ module lzp_dma
   localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
   localparam int unsigned PostedWidth = $clog2(OrderDepth + 1);
 
-  typedef enum logic [1:0] {
-    KindLoad    = 2'd0,
-    KindStore   = 2'd1,
-    KindRefused = 2'd2
+  typedef enum logic [2:0] {
+    KindLoad      = 3'd0,
+    KindStore     = 3'd1,
+    KindRefused   = 3'd2,
+    KindLongLoad  = 3'd3,
+    KindLongStore = 3'd4
   } kind_e;
 
   typedef struct packed {
@@ -88,16 +90,21 @@ module lzp_dma
   logic      [ 3:0] req_element;
   logic      [ 2:0] req_pointer;
   logic             req_store;
+  logic             req_long_store;
+  logic             req_long;
   dma_addr_t        req_base;
   logic      [10:0] req_offset;
   dma_len_t         req_len;
   logic             req_big;
+  dma_len_t         long_len;
   dma_cmd_t         req_cmd;
 
-  assign req_kind    = req_i.imm[8:7];
-  assign req_element = req_i.imm[6:3];
-  assign req_pointer = req_i.imm[2:0];
-  assign req_store   = (req_i.op == DM_STORE);
+  assign req_kind       = req_i.imm[8:7];
+  assign req_element    = req_i.imm[6:3];
+  assign req_pointer    = req_i.imm[DmLongPointerLsb+:3];
+  assign req_store      = (req_i.op == DM_STORE);
+  assign req_long_store = (req_i.op == DM_LSTORE);
+  assign req_long       = (req_i.op == DM_LLOAD) || req_long_store;
 
   // pointers 6 and 7 do not exist and read as out1
   always_comb begin
@@ -137,18 +144,47 @@ module lzp_dma
     endcase
   end
 
+  // Long lengths come from the descriptor in bits. Lengths above 512 bytes
+  // are cut to 512, and a zero length is taken as one byte.
+  always_comb begin
+    logic [15:0] bits;
+    logic [13:0] bytes;
+    bits = req_i.imm[DmLongExpLen] ? job_i.desc.reserved[DescExpBitsLsb+:16] :
+                                     job_i.desc.reserved[DescModBitsLsb+:16];
+    bytes = 14'((17'(bits) + 17'd7) >> 3);
+    if (bytes > 14'(LongBytes)) begin
+      long_len = dma_len_t'(LongBytes);
+    end else if (bytes == '0) begin
+      long_len = dma_len_t'(1);
+    end else begin
+      long_len = dma_len_t'(bytes);
+    end
+  end
+
   // only the operand sizes of the curve and the a operand are used
   logic unused_inputs;
   assign unused_inputs = ^{curve_i, req_i.b, req_i.ctx, req_i.acc, req_i.csel, req_i.swap,
-                           req_i.b_secret, req_i.imm[ImmWidth-1:9]};
+                           req_i.b_secret, req_i.imm[ImmWidth-1:DmLongExpLen+1]};
 
-  assign req_cmd = shape(req_base + dma_addr_t'(req_offset), req_len, req_big);
+  always_comb begin
+    if (req_long) begin
+      req_cmd = shape(
+        req_base,
+        long_len,
+        req_long_store ? job_i.desc.flags[FlagOutBig] : job_i.desc.flags[FlagInBig]
+      );
+      req_cmd.bn = 1'b1;
+      req_cmd.region = req_i.imm[DmLongRegionLsb+:BnRegionWidth];
+    end else begin
+      req_cmd = shape(req_base + dma_addr_t'(req_offset), req_len, req_big);
+    end
+  end
 
   // ===========================================================================
   // Acceptance and response order
   // ===========================================================================
 
-  order_t                   order_q        [OrderDepth];
+  order_t                   order_q           [OrderDepth];
   logic   [OrderPtrWidth:0] order_wr_q;
   logic   [OrderPtrWidth:0] order_rd_q;
   logic                     order_full;
@@ -161,17 +197,34 @@ module lzp_dma
   logic                     accept_load;
   logic                     accept_store;
   logic                     accept_refused;
+  logic                     accept_long_store;
+  logic                     long_store_busy;
+  logic                     long_refused;
   logic                     rsp_fire;
+  kind_e                    accept_kind;
 
-  assign order_full     = (order_wr_q - order_rd_q) == (OrderPtrWidth + 1)'(OrderDepth);
-  assign order_empty    = (order_wr_q == order_rd_q);
-  assign order_head     = order_q[order_rd_q[OrderPtrWidth-1:0]];
+  assign order_full        = (order_wr_q - order_rd_q) == (OrderPtrWidth + 1)'(OrderDepth);
+  assign order_empty       = (order_wr_q == order_rd_q);
+  assign order_head        = order_q[order_rd_q[OrderPtrWidth-1:0]];
 
-  assign req_ready_o    = !order_full && !load_full && store_ready;
-  assign req_fire       = req_valid_i && req_ready_o;
-  assign accept_load    = req_fire && !req_store;
-  assign accept_store   = req_fire && req_store && !req_i.a_secret;
-  assign accept_refused = req_fire && req_store && req_i.a_secret;
+  assign req_ready_o       = !order_full && !load_full && store_ready && !long_store_busy;
+  assign req_fire          = req_valid_i && req_ready_o;
+  assign accept_load       = req_fire && !req_store && !req_long_store;
+  assign accept_store      = req_fire && req_store && !req_i.a_secret;
+  assign accept_refused    = req_fire && req_store && req_i.a_secret;
+  assign accept_long_store = req_fire && req_long_store;
+
+  always_comb begin
+    if (accept_load) begin
+      accept_kind = req_long ? KindLongLoad : KindLoad;
+    end else if (accept_store) begin
+      accept_kind = KindStore;
+    end else if (accept_long_store) begin
+      accept_kind = KindLongStore;
+    end else begin
+      accept_kind = KindRefused;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,12 +232,9 @@ module lzp_dma
       order_rd_q      <= '0;
       store_refused_o <= 1'b0;
     end else begin
-      store_refused_o <= accept_refused;
+      store_refused_o <= accept_refused || long_refused;
       if (req_fire) begin
-        order_q[order_wr_q[OrderPtrWidth-1:0]] <= '{
-            kind: accept_load ? KindLoad : (accept_store ? KindStore : KindRefused),
-            dst: req_i.dst
-        };
+        order_q[order_wr_q[OrderPtrWidth-1:0]] <= '{kind: accept_kind, dst: req_i.dst};
         order_wr_q <= order_wr_q + 1'b1;
       end
       if (rsp_fire) begin
@@ -235,14 +285,30 @@ module lzp_dma
   // Read and write sides
   // ===========================================================================
 
-  logic                        result_valid;
-  logic                        result_take;
-  operand_t                    result_data;
-  logic                        result_error;
-  logic                        store_posted;
-  logic                        store_idle;
-  logic     [Cfg.NumRings-1:0] fetch_rings;
-  logic     [Cfg.NumRings-1:0] cpl_rings;
+  logic                         result_valid;
+  logic                         result_take;
+  operand_t                     result_data;
+  logic                         result_error;
+  logic                         store_posted;
+  logic                         store_idle;
+  logic      [Cfg.NumRings-1:0] fetch_rings;
+  logic      [Cfg.NumRings-1:0] cpl_rings;
+  logic                         long_head;
+  dma_cmd_t                     long_cmd;
+  logic                         long_ready;
+  logic                         long_take;
+  dma_beat_t                    long_beat;
+  logic                         long_done;
+  logic                         long_retire;
+  logic                         long_store_done;
+  logic                         long_store_error;
+  logic                         long_write_valid;
+  logic                         long_write_take;
+  dma_cmd_t                     long_write;
+  logic                         long_wbeat_valid;
+  dma_beat_t                    long_wbeat;
+  dma_strb_t                    long_wbeat_strb;
+  logic                         long_wbeat_take;
 
   lzp_dma_read #(
     .Cfg (Cfg),
@@ -266,6 +332,13 @@ module lzp_dma
     .result_data_o    (result_data),
     .result_error_o   (result_error),
     .load_error_o     (load_error),
+    .long_head_o      (long_head),
+    .long_cmd_o       (long_cmd),
+    .long_ready_i     (long_ready),
+    .long_take_o      (long_take),
+    .long_beat_o      (long_beat),
+    .long_done_i      (long_done),
+    .long_retire_o    (long_retire),
     .fetch_valid_i    (fetch_valid_i),
     .fetch_ready_o    (fetch_ready_o),
     .fetch_req_i      (fetch_req_i),
@@ -280,32 +353,73 @@ module lzp_dma
     .w_t (lzp_axi_w_t),
     .b_t (lzp_axi_b_t)
   ) u_write (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .aw_valid_o      (axi_req_o.aw_valid),
-    .aw_ready_i      (axi_rsp_i.aw_ready),
-    .aw_o            (axi_req_o.aw),
-    .w_valid_o       (axi_req_o.w_valid),
-    .w_ready_i       (axi_rsp_i.w_ready),
-    .w_o             (axi_req_o.w),
-    .b_valid_i       (axi_rsp_i.b_valid),
-    .b_ready_o       (axi_req_o.b_ready),
-    .b_i             (axi_rsp_i.b),
-    .store_valid_i   (accept_store),
-    .store_ready_o   (store_ready),
-    .store_i         (req_cmd),
-    .store_data_i    (req_i.a),
-    .store_ring_i    (job_i.ring),
-    .store_posted_o  (store_posted),
-    .store_error_o   (store_error),
-    .store_idle_o    (store_idle),
-    .withdraw_i      (withdraw_i),
-    .cplw_valid_i    (cplw_valid_i),
-    .cplw_ready_o    (cplw_ready_o),
-    .cplw_req_i      (cplw_req_i),
-    .cplw_rsp_valid_o(cplw_rsp_valid_o),
-    .cplw_rsp_o      (cplw_rsp_o),
-    .cpl_rings_o     (cpl_rings)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .aw_valid_o       (axi_req_o.aw_valid),
+    .aw_ready_i       (axi_rsp_i.aw_ready),
+    .aw_o             (axi_req_o.aw),
+    .w_valid_o        (axi_req_o.w_valid),
+    .w_ready_i        (axi_rsp_i.w_ready),
+    .w_o              (axi_req_o.w),
+    .b_valid_i        (axi_rsp_i.b_valid),
+    .b_ready_o        (axi_req_o.b_ready),
+    .b_i              (axi_rsp_i.b),
+    .store_valid_i    (accept_store),
+    .store_ready_o    (store_ready),
+    .store_i          (req_cmd),
+    .store_data_i     (req_i.a),
+    .store_ring_i     (job_i.ring),
+    .store_posted_o   (store_posted),
+    .store_error_o    (store_error),
+    .store_idle_o     (store_idle),
+    .withdraw_i       (withdraw_i),
+    .long_valid_i     (long_write_valid),
+    .long_take_o      (long_write_take),
+    .long_i           (long_write),
+    .long_beat_valid_i(long_wbeat_valid),
+    .long_beat_i      (long_wbeat),
+    .long_strb_i      (long_wbeat_strb),
+    .long_beat_take_o (long_wbeat_take),
+    .cplw_valid_i     (cplw_valid_i),
+    .cplw_ready_o     (cplw_ready_o),
+    .cplw_req_i       (cplw_req_i),
+    .cplw_rsp_valid_o (cplw_rsp_valid_o),
+    .cplw_rsp_o       (cplw_rsp_o),
+    .cpl_rings_o      (cpl_rings)
+  );
+
+  lzp_dma_bn #(
+    .bn_req_t(lzp_bn_dma_req_t),
+    .bn_rsp_t(lzp_bn_dma_rsp_t)
+  ) u_bn (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .load_valid_i   (long_head),
+    .load_i         (long_cmd),
+    .beat_ready_o   (long_ready),
+    .beat_take_i    (long_take),
+    .beat_i         (long_beat),
+    .load_done_o    (long_done),
+    .load_retire_i  (long_retire),
+    .store_valid_i  (accept_long_store),
+    .store_i        (req_cmd),
+    .store_busy_o   (long_store_busy),
+    .store_refused_o(long_refused),
+    .store_done_o   (long_store_done),
+    .store_error_o  (long_store_error),
+    .store_taken_i  (rsp_fire && order_head.kind == KindLongStore),
+    .write_valid_o  (long_write_valid),
+    .write_take_i   (long_write_take),
+    .write_o        (long_write),
+    .wbeat_valid_o  (long_wbeat_valid),
+    .wbeat_o        (long_wbeat),
+    .wbeat_strb_o   (long_wbeat_strb),
+    .wbeat_take_i   (long_wbeat_take),
+    .bn_valid_o     (bn_valid_o),
+    .bn_ready_i     (bn_ready_i),
+    .bn_req_o       (bn_req_o),
+    .bn_rsp_valid_i (bn_rsp_valid_i),
+    .bn_rsp_i       (bn_rsp_i)
   );
 
   // ===========================================================================
@@ -317,15 +431,16 @@ module lzp_dma
 
   always_comb begin
     unique case (order_head.kind)
-      KindLoad:  head_ready = result_valid;
-      KindStore: head_ready = (posted_q != '0);
-      default:   head_ready = 1'b1;
+      KindLoad, KindLongLoad: head_ready = result_valid;
+      KindStore:              head_ready = (posted_q != '0);
+      KindLongStore:          head_ready = long_store_done;
+      default:                head_ready = 1'b1;
     endcase
   end
 
   assign rsp_valid_o = !order_empty && head_ready;
   assign rsp_fire    = rsp_valid_o && rsp_ready_i;
-  assign result_take = rsp_fire && (order_head.kind == KindLoad);
+  assign result_take = rsp_fire && (order_head.kind inside {KindLoad, KindLongLoad});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,6 +460,10 @@ module lzp_dma
       rsp_o.data             = result_data;
       rsp_o.flags[FlagError] = result_error;
       rsp_o.flags[FlagZero]  = (result_data == '0);
+    end else if (order_head.kind == KindLongLoad) begin
+      rsp_o.flags[FlagError] = result_error;
+    end else if (order_head.kind == KindLongStore) begin
+      rsp_o.flags[FlagError] = long_store_error;
     end else if (order_head.kind == KindRefused) begin
       rsp_o.flags[FlagError] = 1'b1;
     end
@@ -354,7 +473,7 @@ module lzp_dma
   // Idle and ring activity
   // ===========================================================================
 
-  assign job_idle_o = order_empty && load_empty && store_idle;
+  assign job_idle_o = order_empty && load_empty && store_idle && !long_store_busy;
 
   always_comb begin
     ring_busy_o = fetch_rings | cpl_rings;
@@ -381,15 +500,5 @@ module lzp_dma
   no_store_while_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_refused |-> !accept_store);
 `endif
-
-  // ===========================================================================
-  // Long transfers, not yet driven
-  // ===========================================================================
-
-  logic unused_bn;
-
-  assign bn_valid_o = 1'b0;
-  assign bn_req_o   = '0;
-  assign unused_bn  = ^{bn_ready_i, bn_rsp_valid_i, bn_rsp_i};
 
 endmodule

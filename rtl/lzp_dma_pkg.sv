@@ -15,10 +15,14 @@ package lzp_dma_pkg;
   localparam int unsigned MaxBeats = 6;
   localparam int unsigned BufferBytes = MaxBeats * BeatBytes;
   localparam int unsigned BufferWidth = BufferBytes * 8;
-  localparam int unsigned LenWidth = 7;
-  localparam int unsigned BeatWidth = 3;
+  localparam int unsigned BufferBeatWidth = $clog2(MaxBeats);
+  localparam int unsigned LenWidth = 10;
+  localparam int unsigned BeatWidth = 6;
   localparam int unsigned OffsetWidth = 4;
   localparam int unsigned PageBits = 12;
+  localparam int unsigned LongBytes = 512;
+  localparam int unsigned WordBytes = BnWordWidth / 8;
+  localparam int unsigned WordIndexWidth = 4;
 
   localparam logic [AxiIdWidth-1:0] IdDesc = 4'd0;
   localparam logic [AxiIdWidth-1:0] IdLoad = 4'd1;
@@ -33,8 +37,12 @@ package lzp_dma_pkg;
   typedef logic [LenWidth-1:0] dma_len_t;
   typedef logic [BeatWidth-1:0] dma_beats_t;
   typedef logic [AxiAddrWidth-1:0] dma_addr_t;
+  typedef logic [AxiDataWidth-1:0] dma_beat_t;
+  typedef logic [BeatBytes-1:0] dma_strb_t;
+  typedef logic [WordIndexWidth-1:0] dma_word_t;
 
-  // one operand transfer, split in at most two bursts at a 4 KiB boundary
+  // One operand transfer, split in at most two bursts at a 4 KiB boundary.
+  // A long transfer (bn) moves whole words of a bnmem region.
   typedef struct packed {
     dma_addr_t  addr;
     dma_len_t   len;
@@ -42,7 +50,17 @@ package lzp_dma_pkg;
     dma_beats_t beats;
     dma_beats_t first_beats;
     logic       split;
+    logic       bn;
+    bn_region_t region;
   } dma_cmd_t;
+
+  // Placement of the 32-byte words of a long operand in its burst
+  typedef struct packed {
+    dma_word_t  top;
+    logic [1:0] first;
+    logic [3:0] shift;
+    dma_beats_t total;
+  } dma_frame_t;
 
   // ===========================================================================
   // Byte order
@@ -84,6 +102,8 @@ package lzp_dma_pkg;
     cmd.beats = dma_beats_t'(span >> OffsetWidth);
     cmd.split = 9'(cmd.beats) > page_beats;
     cmd.first_beats = cmd.split ? dma_beats_t'(page_beats) : cmd.beats;
+    cmd.bn = 1'b0;
+    cmd.region = '0;
     return cmd;
   endfunction
 
@@ -93,6 +113,57 @@ package lzp_dma_pkg;
 
   function automatic dma_addr_t next_page(logic [AxiAddrWidth-1:PageBits] page);
     return {page + 1'b1, PageBits'(0)};
+  endfunction
+
+  // ===========================================================================
+  // Long operands
+  // ===========================================================================
+
+  // The m-th word of the burst ends in beat first + 2m and starts shift + 1
+  // bytes into the last three beats up to that one. A big-endian operand puts
+  // its short top word first and a little-endian one last, so only the
+  // little-endian top word can end past the burst, in one of up to two zero
+  // beats that bring the count to total.
+  function automatic dma_frame_t frame(logic [OffsetWidth-1:0] offset, dma_len_t len, logic big);
+    dma_frame_t       result;
+    logic       [5:0] top_bytes;
+    logic       [5:0] start;
+    result.top = dma_word_t'((len - 1'b1) >> $clog2(WordBytes));
+    top_bytes = big ? 6'(5'(len - 1'b1)) + 6'd1 : 6'(WordBytes);
+    start = 6'(offset) + top_bytes - 6'd1;
+    result.first = start[5:4];
+    result.shift = start[3:0];
+    result.total = dma_beats_t'(result.first) + dma_beats_t'({result.top, 1'b0}) + 1'b1;
+    return result;
+  endfunction
+
+  // operand bytes of one beat of a long transfer
+  function automatic dma_strb_t beat_strobes(logic [OffsetWidth-1:0] offset,
+                                             logic [OffsetWidth-1:0] len, dma_beats_t beats,
+                                             dma_beats_t beat);
+    dma_strb_t                   result;
+    logic      [OffsetWidth-1:0] last_byte;
+    last_byte = offset + len - 1'b1;
+    for (int i = 0; i < BeatBytes; i++) begin
+      result[i] = (beat != '0 || OffsetWidth'(i) >= offset) &&
+          (beat != beats - 1'b1 || OffsetWidth'(i) <= last_byte);
+    end
+    return result;
+  endfunction
+
+  function automatic dma_beat_t byte_mask(dma_strb_t strobes);
+    dma_beat_t result;
+    for (int i = 0; i < BeatBytes; i++) begin
+      result[8*i+:8] = {8{strobes[i]}};
+    end
+    return result;
+  endfunction
+
+  function automatic bn_addr_t word_addr(bn_region_t region, logic big, dma_word_t index,
+                                         dma_word_t top);
+    dma_word_t word;
+    word = big ? top - index : index;
+    return {region, 3'b000} + bn_addr_t'(word);
   endfunction
 
 endpackage

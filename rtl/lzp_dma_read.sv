@@ -32,6 +32,15 @@ module lzp_dma_read
   output logic     result_error_o,
   output logic     load_error_o,
 
+  // beats of a long load, whose words go to bnmem
+  output logic      long_head_o,
+  output dma_cmd_t  long_cmd_o,
+  input  logic      long_ready_i,
+  output logic      long_take_o,
+  output dma_beat_t long_beat_o,
+  input  logic      long_done_i,
+  output logic      long_retire_o,
+
   // descriptor fetch
   input  logic                              fetch_valid_i,
   output logic                              fetch_ready_o,
@@ -242,8 +251,10 @@ module lzp_dma_read
   // ===========================================================================
 
   // Beats of one load gather in a buffer. The last beat stops R until the
-  // aligned value has moved to the result register.
+  // aligned value has moved to the result register. A long load sends its
+  // beats on and leaves an empty result once its last word is in bnmem.
   dma_cmd_t                     load_head;
+  logic                         long_head;
   dma_beats_t                   load_beat_q;
   logic       [BufferWidth-1:0] load_buffer_q;
   logic                         load_error_q;
@@ -253,10 +264,18 @@ module lzp_dma_read
   operand_t                     load_value;
   logic                         running_q;
 
-  assign load_head    = load_q[load_rd_q[LoadPtrWidth-1:0]];
+  assign load_head = load_q[load_rd_q[LoadPtrWidth-1:0]];
   assign load_error_o = r_load && r_i.resp[1];
-  assign result_fill  = load_complete_q && (!result_valid_o || result_take_i);
-  assign r_ready_o    = !load_complete_q && running_q;
+  assign long_head = !load_empty_o && load_head.bn;
+  assign result_fill  = load_complete_q && (!result_valid_o || result_take_i) &&
+                        (!long_head || long_done_i);
+  assign r_ready_o = !load_complete_q && running_q && !(long_head && !long_ready_i);
+
+  assign long_head_o = long_head;
+  assign long_cmd_o = load_head;
+  assign long_take_o = r_load && long_head;
+  assign long_beat_o = r_i.data;
+  assign long_retire_o = result_fill && long_head;
 
   // no beat is taken while the block is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,7 +288,10 @@ module lzp_dma_read
 
   // fields each stage does not need
   logic unused_fields;
-  assign unused_fields = ^{issue_cmd.len, issue_cmd.big, load_head.first_beats, load_head.split};
+  assign unused_fields = ^{
+    issue_cmd.len, issue_cmd.big, issue_cmd.bn, issue_cmd.region, load_head.first_beats,
+    load_head.split, load_head.region
+  };
 
   assign load_aligned = keep_bytes(
       operand_t'(load_buffer_q >> {load_head.addr[OffsetWidth-1:0], 3'b000}), load_head.len
@@ -311,8 +333,8 @@ module lzp_dma_read
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_load) begin
-      load_buffer_q[load_beat_q*DataWidth+:DataWidth] <= r_i.data;
+    if (r_load && !long_head) begin
+      load_buffer_q[load_beat_q[BufferBeatWidth-1:0]*DataWidth+:DataWidth] <= r_i.data;
     end
     if (result_fill) begin
       result_data_o <= load_value;

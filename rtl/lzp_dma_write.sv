@@ -36,6 +36,15 @@ module lzp_dma_write
   output logic     store_idle_o,
   input  logic     withdraw_i,
 
+  // long stores, whose beats come from bnmem
+  input  logic      long_valid_i,
+  output logic      long_take_o,
+  input  dma_cmd_t  long_i,
+  input  logic      long_beat_valid_i,
+  input  dma_beat_t long_beat_i,
+  input  dma_strb_t long_strb_i,
+  output logic      long_beat_take_o,
+
   // completion records
   input  logic                             cplw_valid_i,
   output logic                             cplw_ready_o,
@@ -122,6 +131,9 @@ module lzp_dma_write
   // Stores go first because they are job traffic.
   logic                         busy_q;
   logic                         is_cpl_q;
+  logic                         is_long_q;
+  logic                         take_long;
+  dma_cmd_t                     job_cmd;
   ring_t                        ring_q;
   logic       [BufferWidth-1:0] data_q;
   logic       [BufferBytes-1:0] strb_q;
@@ -146,15 +158,22 @@ module lzp_dma_write
   logic       [BufferBytes-1:0] store_mask;
 
   // byte order was applied when the command was taken
-  logic                         unused_big;
-  assign unused_big = store_cmd_q.big;
+  logic                         unused_fields;
+  assign unused_fields = ^{
+    store_cmd_q.big, store_cmd_q.bn, store_cmd_q.region, job_cmd.len, job_cmd.big, job_cmd.bn,
+    job_cmd.region, job_cmd.addr[OffsetWidth-1:0]
+  };
 
   // A store may need two bursts, so it starts only with room for both.
   // A record starts only when the previous one has its response.
   assign writes_open = store_b_q + StoreBWidth'(cpl_open_q);
   assign take_store = !busy_q && store_cmd_valid_q && (writes_open <= StoreBWidth'(MaxWrites - 2));
-  assign take_cpl    = !busy_q && !store_cmd_valid_q && cpl_cmd_valid_q && !cpl_open_q &&
-                       (writes_open < StoreBWidth'(MaxWrites));
+  assign take_long = !busy_q && !store_cmd_valid_q && long_valid_i &&
+                     (writes_open <= StoreBWidth'(MaxWrites - 2));
+  assign take_cpl    = !busy_q && !store_cmd_valid_q && !long_valid_i && cpl_cmd_valid_q &&
+                       !cpl_open_q && (writes_open < StoreBWidth'(MaxWrites));
+  assign job_cmd = take_long ? long_i : store_cmd_q;
+  assign long_take_o = take_long;
 
   always_comb begin
     for (int i = 0; i < BufferBytes; i++) begin
@@ -176,6 +195,7 @@ module lzp_dma_write
     if (!rst_ni) begin
       busy_q      <= 1'b0;
       is_cpl_q    <= 1'b0;
+      is_long_q   <= 1'b0;
       ring_q      <= '0;
       addr_q      <= '0;
       beats_q     <= '0;
@@ -185,18 +205,19 @@ module lzp_dma_write
       aw_second_q <= 1'b0;
       aw_done_q   <= 1'b0;
       w_beat_q    <= '0;
-    end else if (take_store || take_cpl) begin
+    end else if (take_store || take_long || take_cpl) begin
       busy_q <= 1'b1;
       is_cpl_q <= take_cpl;
+      is_long_q <= take_long;
       ring_q <= take_cpl ? cpl_cmd_q.ring : store_ring_q;
       addr_q <= take_cpl ? beat_base(
           cpl_cmd_q.addr[AxiAddrWidth-1:OffsetWidth]
       ) : beat_base(
-          store_cmd_q.addr[AxiAddrWidth-1:OffsetWidth]
+          job_cmd.addr[AxiAddrWidth-1:OffsetWidth]
       );
-      beats_q <= take_cpl ? dma_beats_t'(1) : store_cmd_q.beats;
-      first_q <= take_cpl ? dma_beats_t'(1) : store_cmd_q.first_beats;
-      split_q <= take_cpl ? 1'b0 : store_cmd_q.split;
+      beats_q <= take_cpl ? dma_beats_t'(1) : job_cmd.beats;
+      first_q <= take_cpl ? dma_beats_t'(1) : job_cmd.first_beats;
+      split_q <= take_cpl ? 1'b0 : job_cmd.split;
       aw_valid_q <= 1'b1;
       aw_second_q <= 1'b0;
       aw_done_q <= 1'b0;
@@ -228,7 +249,8 @@ module lzp_dma_write
     end
   end
 
-  assign store_posted_o = w_final && !is_cpl_q;
+  assign store_posted_o   = w_final && !is_cpl_q && !is_long_q;
+  assign long_beat_take_o = w_fire && is_long_q;
 
   // ===========================================================================
   // Withdrawn results
@@ -268,17 +290,22 @@ module lzp_dma_write
     aw_o.prot  = AxiProt;
 
     w_o        = '0;
-    w_o.data   = w_blank ? '0 : data_q[w_beat_q*DataWidth+:DataWidth];
-    w_o.strb   = w_blank ? '0 : strb_q[w_beat_q*BeatBytes+:BeatBytes];
-    w_o.last   = (w_beat_q == beats_q - 1'b1) || (split_q && w_beat_q == first_q - 1'b1);
+    w_o.data   = w_blank ? '0 : data_q[w_beat_q[BufferBeatWidth-1:0]*DataWidth+:DataWidth];
+    w_o.strb   = w_blank ? '0 : strb_q[w_beat_q[BufferBeatWidth-1:0]*BeatBytes+:BeatBytes];
+    if (is_long_q && !w_blank) begin
+      w_o.data = long_beat_i;
+      w_o.strb = long_strb_i;
+    end
+    w_o.last = (w_beat_q == beats_q - 1'b1) || (split_q && w_beat_q == first_q - 1'b1);
   end
 
   logic running_q;
 
   // a W beat of the second burst waits for that burst's AW to be presented
   assign aw_valid_o = aw_valid_q;
-  assign w_valid_o  = busy_q && (w_beat_q < beats_q) && (!w_second || aw_second_q);
-  assign b_ready_o  = running_q;
+  assign w_valid_o  = busy_q && (w_beat_q < beats_q) && (!w_second || aw_second_q) &&
+                      (!is_long_q || long_beat_valid_i);
+  assign b_ready_o = running_q;
 
   // no response is taken while the block is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,7 +4,7 @@
 
 DMA_BUILD := $(BUILD)/dma/$(SIMULATOR)
 DMA_SEED  ?= 1
-DMA_RTL   := rtl/lzp_pkg.sv rtl/lzp_dma_pkg.sv rtl/lzp_dma_read.sv rtl/lzp_dma_write.sv rtl/lzp_dma.sv dv/unit/dma/lzp_dma_tb.sv
+DMA_RTL   := rtl/lzp_pkg.sv rtl/lzp_dma_pkg.sv rtl/lzp_dma_read.sv rtl/lzp_dma_write.sv rtl/lzp_dma_bn.sv rtl/lzp_dma.sv dv/unit/dma/lzp_dma_tb.sv
 DMA_TB    := dv/unit/dma/tb_dma.cpp
 
 .PHONY: test-dma
