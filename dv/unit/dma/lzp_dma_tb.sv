@@ -66,6 +66,7 @@ module lzp_dma_tb
   input  logic                    job_active_i,
   input  logic [RingWidth-1:0]    job_ring_i,
   input  logic [7:0]              desc_flags_i,
+  input  logic [31:0]             desc_lengths_i,
   input  logic [63:0]             ptr0_i,
   input  logic [63:0]             ptr1_i,
   input  logic [63:0]             ptr2_i,
@@ -95,7 +96,18 @@ module lzp_dma_tb
   output logic                    job_idle_o,
   output logic                    bus_error_o,
   output logic                    store_refused_o,
-  output logic [15:0]             ring_busy_o
+  output logic [15:0]             ring_busy_o,
+
+  // bnmem transfer port
+  output logic                    bn_valid_o,
+  input  logic                    bn_ready_i,
+  output logic                    bn_write_o,
+  output logic [BnAddrWidth-1:0]  bn_addr_o,
+  output logic                    bn_secret_o,
+  output logic [BnWordWidth-1:0]  bn_data_o,
+  input  logic                    bn_rsp_valid_i,
+  input  logic                    bn_rsp_secret_i,
+  input  logic [BnWordWidth-1:0]  bn_rsp_data_i
 );
 
   lzp_axi_req_t   axi_req;
@@ -108,6 +120,8 @@ module lzp_dma_tb
   lzp_curve_t     curve;
   lzp_dp_req_t    req;
   lzp_dp_rsp_t    rsp;
+  lzp_bn_dma_req_t bn_req;
+  lzp_bn_dma_rsp_t bn_rsp;
 
   // AXI
   assign aw_valid_o = axi_req.aw_valid;
@@ -163,6 +177,7 @@ module lzp_dma_tb
     job                = '0;
     job.ring           = job_ring_i;
     job.desc.flags     = desc_flags_i;
+    job.desc.reserved  = desc_lengths_i;
     job.desc.in0       = ptr0_i;
     job.desc.in1       = ptr1_i;
     job.desc.in2       = ptr2_i;
@@ -185,6 +200,13 @@ module lzp_dma_tb
   assign rsp_secret_o = rsp.secret;
   assign rsp_flags_o  = rsp.flags;
   assign rsp_data_o   = rsp.data;
+
+  assign bn_write_o    = bn_req.write;
+  assign bn_addr_o     = bn_req.addr;
+  assign bn_secret_o   = bn_req.secret;
+  assign bn_data_o     = bn_req.data;
+  assign bn_rsp.secret = bn_rsp_secret_i;
+  assign bn_rsp.data   = bn_rsp_data_i;
 
   lzp_dma #(
     .Cfg       (LzpCfg),
@@ -221,11 +243,11 @@ module lzp_dma_tb
     .bus_error_o       (bus_error_o),
     .store_refused_o   (store_refused_o),
     .ring_busy_o       (ring_busy_o),
-    .bn_valid_o        (),
-    .bn_ready_i        (1'b0),
-    .bn_req_o          (),
-    .bn_rsp_valid_i    (1'b0),
-    .bn_rsp_i          ('0)
+    .bn_valid_o        (bn_valid_o),
+    .bn_ready_i        (bn_ready_i),
+    .bn_req_o          (bn_req),
+    .bn_rsp_valid_i    (bn_rsp_valid_i),
+    .bn_rsp_i          (bn_rsp)
   );
 
 endmodule

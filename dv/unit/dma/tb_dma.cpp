@@ -2,6 +2,7 @@
 // tb_dma.cpp : lzp_dma unit testbench
 // =============================================================================
 
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -24,7 +25,7 @@ using lzp_tb::put_bytes;
 // Sequencer requests and expectations
 // ============================================================================
 
-enum { OpLoad = 0, OpStore = 1 };
+enum { OpLoad = 0, OpStore = 1, OpLongLoad = 2, OpLongStore = 3 };
 enum { IdDesc = 0, IdLoad = 1, IdStore = 2, IdCpl = 3 };
 enum { FlagZero = 0, FlagError = 3 };
 
@@ -40,6 +41,45 @@ struct JobRequest {
   unsigned field_bytes = 32;
   unsigned scalar_bytes = 32;
   uint8_t value[72] = {};
+  unsigned region = 0;
+  bool exp_len = false;
+  unsigned mod_bits = 0;
+  unsigned exp_bits = 0;
+};
+
+static bool is_long(const JobRequest &r) { return r.op == OpLongLoad || r.op == OpLongStore; }
+static bool is_store(const JobRequest &r) { return r.op == OpStore || r.op == OpLongStore; }
+
+// ============================================================================
+// bnmem transfer port
+// ============================================================================
+
+typedef std::array<uint8_t, 32> Word;
+
+struct BnWrite {
+  unsigned addr;
+  Word data;
+};
+
+// The port grants at random, and a read answers in the cycle after its grant
+// with the word and tag as they were when it was granted.
+struct BnMemory {
+  Word words[512];
+  bool tags[512];
+  unsigned grant_pct = 100;
+  bool ready = false;
+  bool rsp_valid = false;
+  bool rsp_secret = false;
+  Word rsp_data{};
+  std::map<unsigned, unsigned> reads;     // reads of each word
+  std::map<unsigned, unsigned> tag_after;  // tag set once a word has had this many reads
+
+  void fill(std::mt19937_64 &rng) {
+    for (unsigned a = 0; a < 512; a++) {
+      for (auto &byte : words[a]) byte = uint8_t(rng());
+      tags[a] = false;
+    }
+  }
 };
 
 struct JobExpect {
@@ -59,6 +99,23 @@ struct CplRequest {
   uint64_t addr;
   uint8_t record[16];
 };
+
+struct Burst {
+  unsigned id;
+  uint64_t addr;
+  unsigned len;
+};
+
+// bursts of one transfer, split where it would cross a 4 KiB boundary
+static std::vector<Burst> bursts_of(unsigned id, uint64_t addr, unsigned len) {
+  unsigned used = len ? len : 1;
+  uint64_t first = addr & ~15ull;
+  unsigned beats = unsigned((addr + used - first + 15) / 16);
+  unsigned in_page = unsigned(((first | 0xFFF) + 1 - first) / 16);
+  if (beats > in_page)
+    return {Burst{id, first, in_page - 1}, Burst{id, (first | 0xFFF) + 1, beats - in_page - 1}};
+  return {Burst{id, first, beats - 1}};
+}
 
 struct AwSeen {
   unsigned id;
@@ -129,6 +186,19 @@ class Bench {
   unsigned stall_beat = ~0u;
   unsigned stall_left = 0;
 
+  // long transfers
+  BnMemory bn;
+  Word bn_image[512];               // expected bnmem contents
+  std::deque<BnWrite> bn_expect;    // expected bnmem writes, in order
+  bool check_bursts = false;
+  std::deque<Burst> ar_expect;
+  std::deque<Burst> aw_expect;
+  std::map<uint64_t, bool> strobe_expect;  // bytes a store beat must strobe
+  std::set<uint64_t> long_beats;           // beat addresses of long stores
+  bool idle_watch = false;
+  unsigned bn_writes = 0;
+  unsigned bn_reads = 0;
+
   // the plusargs reach the context before the model takes its initial values
   Bench(int argc, char **argv, uint64_t seed)
       : ctx(with_args(argc, argv)), top(new Vlzp_dma_tb(ctx.get())), clock(top.get()), rng(seed) {
@@ -188,7 +258,9 @@ class Bench {
       const JobRequest &r = job_queue.front();
       top->req_op_i = r.op;
       top->req_dst_i = r.dst;
-      top->req_imm_i = (r.kind << 7) | (r.element << 3) | r.pointer;
+      top->req_imm_i = is_long(r) ? (r.exp_len << 9) | (r.region << 3) | r.pointer
+                                  : (r.kind << 7) | (r.element << 3) | r.pointer;
+      top->desc_lengths_i = (r.exp_bits << 16) | r.mod_bits;
       top->req_a_secret_i = r.secret;
       put_bytes(top->req_a_i, r.value, 72);
       top->ptr0_i = top->ptr1_i = top->ptr2_i = top->ptr3_i = 0;
@@ -196,11 +268,16 @@ class Bench {
       uint64_t *ptrs[6] = {&top->ptr0_i, &top->ptr1_i, &top->ptr2_i,
                            &top->ptr3_i, &top->ptr4_i, &top->ptr5_i};
       *ptrs[r.pointer] = r.ptr;
-      top->desc_flags_i = r.big ? (r.op == OpStore ? 0x4 : 0x2) : 0;
+      top->desc_flags_i = r.big ? (is_store(r) ? 0x4 : 0x2) : 0;
       top->field_bytes_i = r.field_bytes;
       top->scalar_bytes_i = r.scalar_bytes;
     }
     top->rsp_ready_i = rsp_ready;
+
+    top->bn_ready_i = bn.ready;
+    top->bn_rsp_valid_i = bn.rsp_valid;
+    top->bn_rsp_secret_i = bn.rsp_secret;
+    put_bytes(top->bn_rsp_data_i, bn.rsp_data.data(), 32);
 
     top->fetch_valid_i = fetch_valid;
     if (!fetch_queue.empty()) {
@@ -229,6 +306,7 @@ class Bench {
     if (!fetch_valid && !fetch_queue.empty() && chance(fetch_valid_pct)) fetch_valid = true;
     if (!cpl_valid && !cpl_queue.empty() && chance(cpl_valid_pct)) cpl_valid = true;
     rsp_ready = chance(rsp_ready_pct);
+    bn.ready = chance(bn.grant_pct);
     apply_inputs();
     clock.eval();
     sample();
@@ -244,6 +322,8 @@ class Bench {
                 top->ar_cache_o, top->ar_prot_o);
       ar_ids.push_back(top->ar_id_o);
       if (mem.reads_open > 8) fail("more than 8 reads in flight");
+      if (check_bursts && top->ar_id_o == IdLoad)
+        expect_burst(ar_expect, "AR", top->ar_id_o, top->ar_addr_o, top->ar_len_o);
     }
     if (top->r_valid_i && top->r_ready_o) mem.on_r_fire();
     if (top->aw_valid_o && top->aw_ready_i) {
@@ -251,6 +331,8 @@ class Bench {
                 top->aw_cache_o, top->aw_prot_o);
       aw_seen.push_back(AwSeen{top->aw_id_o, top->aw_addr_o, top->aw_len_o, 0});
       if (top->aw_id_o == IdStore) store_bursts++;
+      if (check_bursts && top->aw_id_o == IdStore)
+        expect_burst(aw_expect, "AW", top->aw_id_o, top->aw_addr_o, top->aw_len_o);
     }
     watch_w();
     if (top->w_valid_o && top->w_ready_i) {
@@ -270,6 +352,14 @@ class Bench {
       req_valid = false;
     }
     if (top->rsp_valid_o && top->rsp_ready_i) check_rsp();
+    sample_bn();
+    if (idle_watch && top->job_idle_o && !(top->req_valid_i && top->req_ready_o) &&
+        (!job_expect.empty() || mem.reads_open != 0 || mem.writes_open != 0)) {
+      char buf[120];
+      snprintf(buf, sizeof buf, "job_idle_o high at cycle %llu with %zu responses, %u reads, %u writes due",
+               (unsigned long long)clock.cycle(), job_expect.size(), mem.reads_open, mem.writes_open);
+      fail(buf);
+    }
     if (top->store_refused_o) refused_pulses++;
     if (top->bus_error_o) bus_error_seen++;
     for (unsigned r = 0; r < 16; r++)
@@ -298,6 +388,81 @@ class Bench {
     mem.errors.clear();
 
     if (raise) withdraw = true;
+  }
+
+  void expect_burst(std::deque<Burst> &q, const char *ch, unsigned id, uint64_t addr, unsigned len) {
+    char buf[160];
+    if (q.empty()) {
+      snprintf(buf, sizeof buf, "%s burst at 0x%llx with none expected", ch,
+               (unsigned long long)addr);
+      fail(buf);
+      return;
+    }
+    Burst e = q.front();
+    q.pop_front();
+    if (e.id != id || e.addr != addr || e.len != len) {
+      snprintf(buf, sizeof buf, "%s burst ID %u at 0x%llx len %u, expected ID %u at 0x%llx len %u",
+               ch, id, (unsigned long long)addr, len, e.id, (unsigned long long)e.addr, e.len);
+      fail(buf);
+    }
+  }
+
+  // --------------------------------------------------------------------------
+  // bnmem transfer port
+  // --------------------------------------------------------------------------
+
+  void sample_bn() {
+    bool answer = false;
+    if (top->bn_valid_o && top->bn_ready_i) {
+      unsigned addr = top->bn_addr_o;
+      if (top->bn_write_o) {
+        Word data;
+        get_bytes(top->bn_data_o, data.data(), 32);
+        bn_writes++;
+        if (top->bn_secret_o) fail("bnmem write of a load tagged secret");
+        if (bn_expect.empty()) {
+          fail("bnmem write with none expected");
+        } else {
+          BnWrite e = bn_expect.front();
+          bn_expect.pop_front();
+          char buf[120];
+          if (e.addr != addr) {
+            snprintf(buf, sizeof buf, "bnmem write to word %u, expected word %u", addr, e.addr);
+            fail(buf);
+          } else if (e.data != data) {
+            snprintf(buf, sizeof buf, "bnmem word %u written with wrong data", addr);
+            fail(buf);
+          }
+        }
+        bn.words[addr] = data;
+        bn.tags[addr] = top->bn_secret_o;
+      } else {
+        bn_reads++;
+        answer = true;
+        bn.rsp_data = bn.words[addr];
+        bn.rsp_secret = bn.tags[addr];
+        unsigned n = ++bn.reads[addr];
+        auto it = bn.tag_after.find(addr);
+        if (it != bn.tag_after.end() && n >= it->second) bn.tags[addr] = true;
+      }
+    }
+    bn.rsp_valid = answer;
+  }
+
+  void check_bn() {
+    if (!bn_expect.empty()) fail("bnmem writes expected but never made");
+    for (unsigned a = 0; a < 512; a++)
+      if (bn.words[a] != bn_image[a]) {
+        char buf[80];
+        snprintf(buf, sizeof buf, "bnmem word %u differs from the reference", a);
+        fail(buf);
+        break;
+      }
+  }
+
+  void fill_bn() {
+    bn.fill(rng);
+    for (unsigned a = 0; a < 512; a++) bn_image[a] = bn.words[a];
   }
 
   // --------------------------------------------------------------------------
@@ -353,6 +518,7 @@ class Bench {
     store_beats++;
     bool zero = true;
     for (int i = 0; i < 16; i++) zero = zero && w.data[i] == 0;
+    if (check_bursts) check_strobes(addr, w);
     if (w.after) {
       blank_beats++;
       if (w.strb != 0 || !zero) {
@@ -373,9 +539,81 @@ class Bench {
     }
   }
 
+  // Strobes cover the result bytes and no others. A byte of a long store
+  // without its strobe carries zero data.
+  void check_strobes(uint64_t addr, const WSeen &w) {
+    for (unsigned i = 0; i < 16; i++) {
+      auto it = strobe_expect.find(addr + i);
+      bool expect = it != strobe_expect.end() && !w.after;
+      if (it != strobe_expect.end()) strobe_expect.erase(it);
+      bool strobe = w.strb >> i & 1;
+      char buf[120];
+      if (strobe != expect) {
+        snprintf(buf, sizeof buf, "WSTRB of byte 0x%llx is %u, expected %u",
+                 (unsigned long long)(addr + i), unsigned(strobe), unsigned(expect));
+        fail(buf);
+      } else if (!strobe && w.data[i] != 0 && long_beats.count(addr)) {
+        snprintf(buf, sizeof buf, "byte 0x%llx without its strobe carries data",
+                 (unsigned long long)(addr + i));
+        fail(buf);
+      }
+    }
+  }
+
   // --------------------------------------------------------------------------
   // Reference behaviour of one request
   // --------------------------------------------------------------------------
+
+  static unsigned long_length(const JobRequest &r) {
+    unsigned bits = r.exp_len ? r.exp_bits : r.mod_bits;
+    unsigned bytes = (bits + 7) / 8;
+    return bytes > 512 ? 512 : bytes == 0 ? 1 : bytes;
+  }
+
+  // A load writes every word of its area, in the order its bytes arrive.
+  void accept_long_load(const JobRequest &r, JobExpect &e) {
+    unsigned len = long_length(r);
+    unsigned top_word = (len - 1) / 32;
+    std::vector<Word> words(top_word + 1, Word{});
+    for (unsigned i = 0; i < len; i++)
+      words[i / 32][i % 32] = mem.read(r.big ? r.ptr + len - 1 - i : r.ptr + i);
+    for (unsigned m = 0; m <= top_word; m++) {
+      unsigned index = r.big ? top_word - m : m;
+      unsigned addr = (r.region * 8 + index) & 511;
+      bn_expect.push_back(BnWrite{addr, words[index]});
+      bn_image[addr] = words[index];
+    }
+    e.wen = false;
+    e.error = span_error(r.ptr, len);
+    if (check_bursts)
+      for (const Burst &b : bursts_of(IdLoad, r.ptr, len)) ar_expect.push_back(b);
+  }
+
+  // A word tagged only after the check pass leaves as zero bytes.
+  void accept_long_store(const JobRequest &r, JobExpect &e) {
+    unsigned len = long_length(r);
+    unsigned top_word = (len - 1) / 32;
+    bool tagged = false;
+    for (unsigned j = 0; j <= top_word; j++) tagged = tagged || bn.tags[(r.region * 8 + j) & 511];
+    e.wen = false;
+    e.error = tagged;
+    if (tagged) return;
+    std::map<uint64_t, uint8_t> &bytes = track_beats ? pending : shadow;
+    for (unsigned i = 0; i < len; i++) {
+      unsigned addr = (r.region * 8 + i / 32) & 511;
+      bool late = bn.tag_after.count(addr) != 0;
+      uint64_t at = r.big ? r.ptr + len - 1 - i : r.ptr + i;
+      if (mem.resp_of(at) == 0) bytes[at] = late ? 0 : bn.words[addr][i % 32];
+      if (check_bursts) strobe_expect[at] = true;
+      long_beats.insert(at & ~15ull);
+    }
+    std::vector<Burst> bursts = bursts_of(IdStore, r.ptr, len);
+    for (const Burst &b : bursts) {
+      expect_store_beats += b.len + 1;
+      if (check_bursts) aw_expect.push_back(b);
+    }
+    expect_store_bursts += unsigned(bursts.size());
+  }
 
   static unsigned length_of(const JobRequest &r) {
     switch (r.kind) {
@@ -409,9 +647,15 @@ class Bench {
     unsigned len = length_of(r);
     uint64_t addr = address_of(r);
     bool big = r.big && r.kind < 2;
-    if (r.op == OpLoad) {
+    if (r.op == OpLongLoad) {
+      accept_long_load(r, e);
+    } else if (r.op == OpLongStore) {
+      accept_long_store(r, e);
+    } else if (r.op == OpLoad) {
       e.wen = true;
       e.error = span_error(addr, len);
+      if (check_bursts)
+        for (const Burst &b : bursts_of(IdLoad, addr, len)) ar_expect.push_back(b);
       for (unsigned i = 0; i < len; i++) {
         uint8_t b = mem.read(addr + i);
         e.data[big ? len - 1 - i : i] = b;
@@ -423,6 +667,10 @@ class Bench {
       if (!r.secret)
         for (unsigned i = 0; i < len; i++)
           if (mem.resp_of(addr + i) == 0) bytes[addr + i] = r.value[big ? len - 1 - i : i];
+      if (!r.secret && check_bursts) {
+        for (const Burst &b : bursts_of(IdStore, addr, len)) aw_expect.push_back(b);
+        for (unsigned i = 0; i < len; i++) strobe_expect[addr + i] = true;
+      }
       if (!r.secret) {
         uint64_t first = addr >> 4, last = (addr + (len ? len : 1) - 1) >> 4;
         expect_store_beats += unsigned(last - first + 1);
@@ -995,6 +1243,274 @@ static void test_withdraw_random(Bench &b) {
     b.fail("the jobs did not reach blank, held and landed beats");
 }
 
+// ----------------------------------------------------------------------------
+// Long transfers
+// ----------------------------------------------------------------------------
+
+// Byte lengths of long operands, with the one-byte exponent and odd counts
+static const unsigned LongSizes[] = {1, 2, 17, 31, 32, 33, 63, 64, 65, 97, 255, 256, 257, 383, 511, 512};
+
+// A long request whose length field gives the bytes asked for. The other
+// length field holds a value that must not be used.
+static JobRequest long_request(Bench &b, unsigned op, uint64_t addr, unsigned bytes, bool big) {
+  JobRequest r;
+  r.op = op;
+  r.dst = unsigned(b.rng() % 32);
+  r.pointer = unsigned(b.rng() % 6);
+  r.ptr = addr;
+  r.big = big;
+  r.region = unsigned(b.rng() % 63);
+  r.exp_len = bytes < 32 || b.rng() % 4 == 0;
+  unsigned bits = 8 * bytes - unsigned(b.rng() % 8);
+  unsigned other = 8 * (1 + unsigned(b.rng() % 600));
+  r.mod_bits = r.exp_len ? other : bits;
+  r.exp_bits = r.exp_len ? bits : other;
+  return r;
+}
+
+static void settle_long(Bench &b, unsigned pct, unsigned grant_pct) {
+  settle_random(b, pct);
+  b.bn.grant_pct = grant_pct;
+  b.check_bursts = true;
+  b.fill_bn();
+}
+
+static void check_long(Bench &b) {
+  b.check_bn();
+  b.check_shadow();
+  b.check_untouched();
+  if (!b.ar_expect.empty()) b.fail("AR bursts expected but never issued");
+  if (!b.aw_expect.empty()) b.fail("AW bursts expected but never issued");
+  if (!b.strobe_expect.empty()) b.fail("result bytes never strobed");
+}
+
+static void test_long_load_alignment(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 20;
+  uint64_t base = 0x3000000;
+  for (unsigned size : LongSizes)
+    for (unsigned offset = 0; offset < 16; offset++)
+      for (int big = 0; big < 2; big++) {
+        b.job_queue.push_back(long_request(b, OpLongLoad, base + offset, size, big));
+        base += 0x400;
+      }
+  b.run(400000);
+  check_long(b);
+}
+
+static void test_long_store_alignment(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 20;
+  uint64_t base = 0x3400000;
+  for (unsigned size : LongSizes)
+    for (unsigned offset = 0; offset < 16; offset++)
+      for (int big = 0; big < 2; big++) {
+        b.job_queue.push_back(long_request(b, OpLongStore, base + offset, size, big));
+        base += 0x400;
+      }
+  b.run(600000);
+  check_long(b);
+}
+
+// Every operand crosses a 4 KiB boundary, at each beat of its span in turn.
+static void test_long_page_cross(Bench &b) {
+  settle_long(b, 60, 80);
+  b.mem.set.max_latency = 30;
+  unsigned split = 0;
+  for (unsigned k = 1; k <= 48; k++) {
+    unsigned size = LongSizes[4 + k % 12];
+    uint64_t page = 0x3800000 + 0x4000ull * k;
+    unsigned before = 1 + unsigned((k * 37) % (size > 1 ? size - 1 : 1));
+    b.job_queue.push_back(long_request(b, OpLongLoad, page - before, size, k & 1));
+    b.job_queue.push_back(long_request(b, OpLongStore, page + 0x2000 - before, size, k & 2));
+  }
+  b.run(400000);
+  check_long(b);
+  for (auto &a : b.mem.ar_log) split += (a.addr & 0xFFF) == 0;
+  for (auto &a : b.mem.aw_log) split += (a.addr & 0xFFF) == 0;
+  if (split != 96) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "%u bursts started at a page boundary, expected 96", split);
+    b.fail(buf);
+  }
+}
+
+// Long and short transfers, descriptor fetches and records share the port,
+// and the responses keep request order.
+static void test_long_mixed(Bench &b) {
+  settle_long(b, 50, 50);
+  b.mem.set.max_latency = 60;
+  b.mem.set.interleave = true;
+  for (unsigned i = 0; i < 120; i++) {
+    uint64_t addr = 0x4000000 + 0x2000ull * i + b.rng() % 0x100;
+    if (i % 7 == 0) addr = (addr | 0xFFF) - b.rng() % 200;
+    switch (b.rng() % 4) {
+      case 0:
+        b.job_queue.push_back(long_request(b, OpLongLoad, addr, 1 + b.rng() % 512, b.rng() & 1));
+        break;
+      case 1:
+        b.job_queue.push_back(long_request(b, OpLongStore, addr, 1 + b.rng() % 512, b.rng() & 1));
+        break;
+      case 2:
+        b.job_queue.push_back(field_request(b, OpLoad, addr, 1 + b.rng() % 72, b.rng() & 1));
+        break;
+      default:
+        b.job_queue.push_back(field_request(b, OpStore, addr, 1 + b.rng() % 72, b.rng() & 1));
+        break;
+    }
+  }
+  add_fetches(b, 40, 0x200000);
+  add_completions(b, 40, 0x300000);
+  b.run(600000);
+  check_long(b);
+}
+
+// Three loads of 512 bytes, each across a boundary, fill the read limit.
+static void test_long_read_limit(Bench &b) {
+  settle_long(b, 100, 100);
+  b.mem.set.min_latency = 200;
+  b.mem.set.max_latency = 200;
+  for (unsigned k = 0; k < 4; k++)
+    b.job_queue.push_back(long_request(b, OpLongLoad, 0x4800000 + 0x1000ull * (k + 1) - 100 - k,
+                                       512, k & 1));
+  b.run();
+  check_long(b);
+  if (b.mem.reads_max != 8) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "peak reads in flight %u, expected 8", b.mem.reads_max);
+    b.fail(buf);
+  }
+}
+
+// The bank port grants rarely, so beats wait for their words.
+static void test_long_bank_stall(Bench &b) {
+  settle_long(b, 100, 15);
+  for (unsigned k = 0; k < 24; k++) {
+    uint64_t addr = 0x4900000 + 0x400ull * k + k % 16;
+    unsigned op = k % 3 == 2 ? OpLongStore : OpLongLoad;
+    b.job_queue.push_back(long_request(b, op, addr, 200 + 13 * k, k & 1));
+  }
+  b.run();
+  check_long(b);
+}
+
+static void test_long_load_error(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 30;
+  b.mem.error_pages[0x5001000 >> 12] = 2;
+  b.mem.error_pages[0x5003000 >> 12] = 3;
+  for (unsigned k = 0; k < 12; k++) {
+    uint64_t addr = 0x5000000 + 0x1000ull * (k % 4) + 0xF00 + 7 * k;
+    b.job_queue.push_back(long_request(b, OpLongLoad, addr, 100 + 37 * k, k & 1));
+  }
+  b.run();
+  check_long(b);
+  if (!b.top->bus_error_o) b.fail("bus error not held after a failing long load");
+  b.mem.error_pages.clear();
+}
+
+static void test_long_store_error(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 30;
+  b.mem.error_pages[0x5101000 >> 12] = 2;
+  for (unsigned k = 0; k < 6; k++) {
+    uint64_t addr = 0x5100000 + 0x2000ull * (k % 2) + 0xF00 + 9 * k;
+    b.job_queue.push_back(long_request(b, OpLongStore, addr, 300 + 41 * k, k & 1));
+  }
+  b.run();
+  check_long(b);
+  if (!b.top->bus_error_o) b.fail("bus error not held after a failing long store");
+  b.mem.error_pages.clear();
+}
+
+// A tag on any word of the area refuses the store with nothing sent. A tag
+// on the word above the area does not.
+static void test_long_store_tagged(Bench &b) {
+  settle_long(b, 80, 60);
+  unsigned refused = 0;
+  for (unsigned k = 0; k < 16; k++) {
+    JobRequest r = long_request(b, OpLongStore, 0x5200000 + 0x400ull * k + k, 1 + 32 * k, k & 1);
+    r.region = 4 * k % 62;
+    unsigned top_word = (Bench::long_length(r) - 1) / 32;
+    unsigned word = k % 3 == 2 ? top_word + 1 : unsigned(b.rng() % (top_word + 1));
+    b.bn.tags[r.region * 8 + word] = true;
+    refused += word <= top_word;
+    b.job_queue.push_back(r);
+  }
+  b.refused_pulses = 0;
+  b.run();
+  check_long(b);
+  if (b.refused_pulses != refused) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "%u refused pulses, expected %u", b.refused_pulses, refused);
+    b.fail(buf);
+  }
+}
+
+// A word tagged after the check pass and before its second read goes out as
+// zero bytes.
+static void test_long_tag_between_passes(Bench &b) {
+  settle_long(b, 100, 100);
+  JobRequest r = long_request(b, OpLongStore, 0x5300005, 200, false);
+  r.region = 10;
+  b.bn.tag_after[r.region * 8 + 3] = 1;
+  b.job_queue.push_back(r);
+  b.refused_pulses = 0;
+  b.run();
+  check_long(b);
+  if (b.refused_pulses != 0) b.fail("a store refused after its check pass");
+}
+
+// Long stores withdrawn at random cycles send blank beats and keep their
+// bursts.
+static void test_long_withdraw(Bench &b) {
+  settle_long(b, 70, 70);
+  b.track_beats = true;
+  b.mem.set.min_latency = 1;
+  b.mem.set.max_latency = 25;
+  for (unsigned job = 0; job < 30; job++) {
+    b.job_active = true;
+    uint64_t addr = 0x5400000 + 0x2000ull * job + (job % 3 == 0 ? 0xF00 : 0) + job % 16;
+    b.job_queue.push_back(long_request(b, OpLongStore, addr, 1 + unsigned(b.rng() % 512), job & 1));
+    uint64_t at = b.clock.cycle() + 10 + b.rng() % 40;
+    b.withdraw_when = [&b, at] { return b.clock.cycle() >= at; };
+    b.run();
+    b.withdraw = false;
+    b.job_active = false;
+    b.step();
+  }
+  b.job_active = true;
+  check_long(b);
+  if (!b.pending.empty()) b.fail("store bytes whose beat was never sent");
+  if (b.store_beats != b.expect_store_beats || b.store_bursts != b.expect_store_bursts)
+    b.fail("store bursts or beats differ from the stores issued");
+  if (b.blank_beats == 0) b.fail("no long store beat was withdrawn");
+}
+
+// A stopped job takes no response for a while, as during an abort. Every
+// transfer still runs to its end, and the unit reports idle only after it.
+static void test_long_abort(Bench &b) {
+  settle_long(b, 80, 80);
+  b.idle_watch = true;
+  b.mem.set.max_latency = 40;
+  for (unsigned job = 0; job < 6; job++) {
+    uint64_t base = 0x5800000 + 0x4000ull * job;
+    b.job_queue.push_back(long_request(b, OpLongLoad, base + job, 512, job & 1));
+    b.job_queue.push_back(long_request(b, OpLongLoad, base + 0xFF0, 256, job & 2));
+    b.job_queue.push_back(long_request(b, OpLongLoad, base + 0x1400, 3, false));
+    b.job_queue.push_back(long_request(b, OpLongStore, base + 0x2FF9, 384 + job, job & 1));
+    for (unsigned i = 0; i < 20 + 15 * job; i++) b.step();
+    b.rsp_ready_pct = 0;
+    for (unsigned i = 0; i < 300; i++) b.step();
+    b.rsp_ready_pct = 80;
+    b.run();
+    b.job_active = false;
+    b.step();
+    b.job_active = true;
+  }
+  check_long(b);
+}
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -1030,6 +1546,18 @@ int main(int argc, char **argv) {
       {"withdraw_records", test_withdraw_records},
       {"withdraw_next_job", test_withdraw_next_job},
       {"withdraw_random", test_withdraw_random},
+      {"long_load_alignment", test_long_load_alignment},
+      {"long_store_alignment", test_long_store_alignment},
+      {"long_page_cross", test_long_page_cross},
+      {"long_mixed", test_long_mixed},
+      {"long_read_limit", test_long_read_limit},
+      {"long_bank_stall", test_long_bank_stall},
+      {"long_load_error", test_long_load_error},
+      {"long_store_error", test_long_store_error},
+      {"long_store_tagged", test_long_store_tagged},
+      {"long_tag_between_passes", test_long_tag_between_passes},
+      {"long_withdraw", test_long_withdraw},
+      {"long_abort", test_long_abort},
   };
 
   lzp_tb::Tally tally;
