@@ -401,6 +401,7 @@ module lzp_dma
     .beat_i         (long_beat),
     .load_done_o    (long_done),
     .load_retire_i  (long_retire),
+    .loads_idle_i   (load_empty),
     .store_valid_i  (accept_long_store),
     .store_i        (req_cmd),
     .store_busy_o   (long_store_busy),

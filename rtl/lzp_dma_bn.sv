@@ -21,7 +21,8 @@ module lzp_dma_bn
   output logic      load_done_o,
   input  logic      load_retire_i,
 
-  // long store
+  // long store, which waits for the loads before it
+  input  logic     loads_idle_i,
   input  logic     store_valid_i,
   input  dma_cmd_t store_i,
   output logic     store_busy_o,
@@ -145,7 +146,9 @@ module lzp_dma_bn
   // ===========================================================================
 
   // The tags of all words are read in a first pass, before the write engine
-  // sees the store. A second pass reads the words again for the beats.
+  // sees the store. A second pass reads the words again for the beats. The
+  // first pass waits for an empty load queue, so that a store never reads a
+  // word that a load issued before it has still to write.
   store_state_e state_q;
   dma_cmd_t     store_q;
   dma_frame_t   store_frame;
@@ -321,7 +324,7 @@ module lzp_dma_bn
     ask_addr = word_addr(store_q.region, store_q.big, dma_word_t'(asked_q), store_frame.top);
     if (!out_valid_q && asked_q <= count_t'(store_frame.top)) begin
       if (state_q == StoreCheck) begin
-        ask      = 1'b1;
+        ask      = loads_idle_i;
         ask_addr = {store_q.region, 3'b000} + bn_addr_t'(asked_q);
       end else if (state_q == StoreSend) begin
         ask = !waiting_q && asked_place <= place_q + dma_beats_t'(2);
