@@ -306,7 +306,7 @@ class Bench {
     if (!fetch_valid && !fetch_queue.empty() && chance(fetch_valid_pct)) fetch_valid = true;
     if (!cpl_valid && !cpl_queue.empty() && chance(cpl_valid_pct)) cpl_valid = true;
     rsp_ready = chance(rsp_ready_pct);
-    bn.ready = chance(bn.grant_pct);
+    bn.ready = bn.grant_pct >= 100 || chance(bn.grant_pct);
     apply_inputs();
     clock.eval();
     sample();
@@ -589,7 +589,9 @@ class Bench {
       for (const Burst &b : bursts_of(IdLoad, r.ptr, len)) ar_expect.push_back(b);
   }
 
-  // A word tagged only after the check pass leaves as zero bytes.
+  // The store reads bnmem after the loads before it, whose words the image
+  // already holds. A word tagged only after the check pass leaves as zero
+  // bytes.
   void accept_long_store(const JobRequest &r, JobExpect &e) {
     unsigned len = long_length(r);
     unsigned top_word = (len - 1) / 32;
@@ -603,7 +605,7 @@ class Bench {
       unsigned addr = (r.region * 8 + i / 32) & 511;
       bool late = bn.tag_after.count(addr) != 0;
       uint64_t at = r.big ? r.ptr + len - 1 - i : r.ptr + i;
-      if (mem.resp_of(at) == 0) bytes[at] = late ? 0 : bn.words[addr][i % 32];
+      if (mem.resp_of(at) == 0) bytes[at] = late ? 0 : bn_image[addr][i % 32];
       if (check_bursts) strobe_expect[at] = true;
       long_beats.insert(at & ~15ull);
     }
@@ -1284,32 +1286,24 @@ static void check_long(Bench &b) {
   if (!b.strobe_expect.empty()) b.fail("result bytes never strobed");
 }
 
-static void test_long_load_alignment(Bench &b) {
+// one transfer of every length at every offset, in both byte orders
+static void long_alignment(Bench &b, unsigned op, uint64_t base, uint64_t limit) {
   settle_long(b, 70, 70);
   b.mem.set.max_latency = 20;
-  uint64_t base = 0x3000000;
   for (unsigned size : LongSizes)
     for (unsigned offset = 0; offset < 16; offset++)
       for (int big = 0; big < 2; big++) {
-        b.job_queue.push_back(long_request(b, OpLongLoad, base + offset, size, big));
+        b.job_queue.push_back(long_request(b, op, base + offset, size, big));
         base += 0x400;
       }
-  b.run(400000);
+  b.run(limit);
   check_long(b);
 }
 
+static void test_long_load_alignment(Bench &b) { long_alignment(b, OpLongLoad, 0x3000000, 400000); }
+
 static void test_long_store_alignment(Bench &b) {
-  settle_long(b, 70, 70);
-  b.mem.set.max_latency = 20;
-  uint64_t base = 0x3400000;
-  for (unsigned size : LongSizes)
-    for (unsigned offset = 0; offset < 16; offset++)
-      for (int big = 0; big < 2; big++) {
-        b.job_queue.push_back(long_request(b, OpLongStore, base + offset, size, big));
-        base += 0x400;
-      }
-  b.run(600000);
-  check_long(b);
+  long_alignment(b, OpLongStore, 0x3400000, 600000);
 }
 
 // Every operand crosses a 4 KiB boundary, at each beat of its span in turn.
@@ -1394,34 +1388,26 @@ static void test_long_bank_stall(Bench &b) {
   check_long(b);
 }
 
-static void test_long_load_error(Bench &b) {
+// Pages 1 and 3 of the four at base answer SLVERR and DECERR, and the
+// transfers start in every page, most of them running into the next.
+static void long_bus_error(Bench &b, unsigned op, uint64_t base, unsigned count) {
   settle_long(b, 70, 70);
   b.mem.set.max_latency = 30;
-  b.mem.error_pages[0x5001000 >> 12] = 2;
-  b.mem.error_pages[0x5003000 >> 12] = 3;
-  for (unsigned k = 0; k < 12; k++) {
-    uint64_t addr = 0x5000000 + 0x1000ull * (k % 4) + 0xF00 + 7 * k;
-    b.job_queue.push_back(long_request(b, OpLongLoad, addr, 100 + 37 * k, k & 1));
+  b.mem.error_pages[(base >> 12) + 1] = 2;
+  b.mem.error_pages[(base >> 12) + 3] = 3;
+  for (unsigned k = 0; k < count; k++) {
+    uint64_t addr = base + 0x1000ull * (k % 4) + 0xF80 + 7 * k;
+    b.job_queue.push_back(long_request(b, op, addr, 100 + 37 * k, k & 1));
   }
   b.run();
   check_long(b);
-  if (!b.top->bus_error_o) b.fail("bus error not held after a failing long load");
+  if (!b.top->bus_error_o) b.fail("bus error not held after a failing long transfer");
   b.mem.error_pages.clear();
 }
 
-static void test_long_store_error(Bench &b) {
-  settle_long(b, 70, 70);
-  b.mem.set.max_latency = 30;
-  b.mem.error_pages[0x5101000 >> 12] = 2;
-  for (unsigned k = 0; k < 6; k++) {
-    uint64_t addr = 0x5100000 + 0x2000ull * (k % 2) + 0xF00 + 9 * k;
-    b.job_queue.push_back(long_request(b, OpLongStore, addr, 300 + 41 * k, k & 1));
-  }
-  b.run();
-  check_long(b);
-  if (!b.top->bus_error_o) b.fail("bus error not held after a failing long store");
-  b.mem.error_pages.clear();
-}
+static void test_long_load_error(Bench &b) { long_bus_error(b, OpLongLoad, 0x5000000, 12); }
+
+static void test_long_store_error(Bench &b) { long_bus_error(b, OpLongStore, 0x5100000, 4); }
 
 // A tag on any word of the area refuses the store with nothing sent. A tag
 // on the word above the area does not.
