@@ -1473,6 +1473,23 @@ static void test_long_withdraw(Bench &b) {
   if (b.blank_beats == 0) b.fail("no long store beat was withdrawn");
 }
 
+// A store from the region that a load before it fills reads the loaded
+// words, also while the load waits on a slow memory.
+static void test_long_store_after_load(Bench &b) {
+  settle_long(b, 100, 100);
+  b.mem.set.min_latency = 80;
+  b.mem.set.max_latency = 80;
+  for (unsigned k = 0; k < 4; k++) {
+    JobRequest load = long_request(b, OpLongLoad, 0x5A00000 + 0x1000ull * k + 3 * k, 512, k & 1);
+    JobRequest store = long_request(b, OpLongStore, 0x5A08000 + 0x1000ull * k + 5 * k, 512, k & 2);
+    load.region = store.region = 20 + 2 * k;
+    b.job_queue.push_back(load);
+    b.job_queue.push_back(store);
+  }
+  b.run();
+  check_long(b);
+}
+
 // A stopped job takes no response for a while, as during an abort. Every
 // transfer still runs to its end, and the unit reports idle only after it.
 static void test_long_abort(Bench &b) {
@@ -1542,6 +1559,7 @@ int main(int argc, char **argv) {
       {"long_store_error", test_long_store_error},
       {"long_store_tagged", test_long_store_tagged},
       {"long_tag_between_passes", test_long_tag_between_passes},
+      {"long_store_after_load", test_long_store_after_load},
       {"long_withdraw", test_long_withdraw},
       {"long_abort", test_long_abort},
   };
