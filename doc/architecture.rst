@@ -369,8 +369,9 @@ The design was synthesized at the ASAP7 slow corner against ``syn/lzp.sdc``
 (2,604 ps, 30 % of the period at the ports). The figures below are the
 synthesis tool's estimate including a layout allowance. The layout of each
 unit is described in Lanzhou-PKA Layout. The lzp_gfpmul row includes the long
-mode. The lzp_top row was measured before the long mode was added and has
-not been run since, and neither has the layout of lzp_gfpmul.
+mode, and the lzp_dma row the long transfers. The lzp_top row was measured
+before the long mode was added and has not been run since, and neither has
+the layout of lzp_gfpmul or of lzp_dma.
 
 ===============  ========================  ===========  ==================================
 Module           Cells (registers)         Slack (ps)   Make target
@@ -380,6 +381,7 @@ lzp_gf2mul       192,718 (9,305)           +91          ``make synth-unit UNIT=l
 lzp_gfpmul       220,595 (35,857)          +25          ``make synth-unit UNIT=lzp_gfpmul``
 lzp_alu          34,440 (4,734)            +85          ``make synth-unit UNIT=lzp_alu``
 lzp_inv          55,013 (6,619)            +104         ``make synth-unit UNIT=lzp_inv``
+lzp_dma          38,276 (6,286)            +5           ``make synth-unit UNIT=lzp_dma``
 ===============  ========================  ===========  ==================================
 
 Long-Integer Path
@@ -574,14 +576,38 @@ Transfers and Blinding Word
 ---------------------------
 
 ``lzp_dma`` moves a long operand in one INCR burst of 1 to 33 beats, split at
-a 4 KiB boundary. A load assembles 256-bit words from the beats and the
-alignment offset and writes each word to bnmem at its word address, in
-ascending order for a little-endian operand and in descending order,
-byte-reversed, for a big-endian one. Bytes above the operand's length in its
-top word are zero. A store reads the result words in beat order and realigns
-and reverses them the same way, with WSTRB covering the result bytes only. It
-reads the tags of all its words from the flops before it issues AW, so a
-store refused for a tag sends nothing and the job ends with FAULT.
+a 4 KiB boundary. Long loads take entries of the load queue. They count
+against the read limit and answer in request order with the short loads.
+Each long transfer gets one response, which writes no register and carries
+the error flag of a failed load or a refused store. The words pass through
+``lzp_dma_bn``, which owns the DMA side of the bnmem transfer port.
+
+A load cuts the byte stream of its burst into 32-byte words. A big-endian
+operand has its short top word first and a little-endian operand has it
+last. The m-th word of the burst then ends in beat first + 2m, where first
+(0 to 2) and the byte position of the word follow from the alignment offset,
+the length and the byte order. Each beat enters a window of three beats with
+the bytes outside the operand cleared, and every second beat completes a
+word. The word is byte-reversed for a big-endian operand and written to
+region * 8 + j, ascending for a little-endian operand and descending for a
+big-endian one. The whole area of ceil(L/32) words is written, and the top
+word is zero above the length. A little-endian top word that ends past the
+burst is closed by up to two zero beats while RREADY is low. RREADY also
+stays low while a finished word waits for its bank, which stalls the R
+channel whenever bnmem does not grant the transfer port.
+
+A store reads its words twice, because ``lzp_dma`` reaches the tags only
+through the transfer port. The first pass starts once the load queue is
+empty, which keeps a store from reading a word that an earlier load has
+still to write. It reads every word of the area in ascending order and
+collects the tags. A tagged word refuses the store before the write engine
+sees it. Nothing reaches AW, ``store_refused_o`` pulses and the job ends with
+FAULT. The second pass reads the words again in burst order into an outbox
+of five beats, from which the W beats are cut with WSTRB on the result bytes
+only and zero data in every other byte. A word is read when the outbox is at
+most two beats short of it. A word tagged between the passes is sent as zero
+bytes. The store is answered after its last W beat, as a short store is, and
+the job waits for its B responses in the drain.
 
 ``lzp_rand`` writes the blinding word of MODEXP, one entropy word taken
 unchanged, into bits [63:0] of word 0 of region RW, with the rest of the word
