@@ -587,6 +587,22 @@ store refused for a tag sends nothing and the job ends with FAULT.
 unchanged, into bits [63:0] of word 0 of region RW, with the rest of the word
 zero. ENT_TIMEOUT and the stop rules apply as to every draw.
 
+The sequencer sends the draw as RN_LWORD with the region in its immediate.
+The word goes to bnmem through the transfer port of ``lzp_bn``, which
+``lzp_rand`` shares with ``lzp_dma``, and its write waits while the port is
+not granted. The entropy timer runs only while the draw waits for a word, so
+a wait for the port never gives ENTROPY_ERROR. A stop that arrives after the
+word was taken lets the write finish, as a stop after the word of RN_BLIND
+lets the blinded scalar finish. ``lzp_rand`` then answers the sequencer as
+for RN_BLIND, with no register write. After a timeout it answers with the
+error flag set and writes nothing.
+
+The word is written with its secret tag clear. The first stage has no source
+of tags, and a tagged r would tag EB and, through its windows, the result,
+whose store would then be refused with FAULT. r protects the
+exponent during the job only and is not a key, and the scrub at the end of
+the job clears it with the rest of bnmem.
+
 Per-Job Constants
 -----------------
 

@@ -49,13 +49,15 @@ module lzp_rand
   localparam int unsigned AddChunks = ScalarWidth / ChunkWidth;
   localparam int unsigned BlindSteps = WordWidth;
   localparam int unsigned StepWidth = $clog2(BlindSteps + 1);
+  localparam int unsigned RegionShift = $clog2(Cfg.BnRegionWords);
 
   typedef enum logic [2:0] {
     StIdle  = 3'd0,
     StDraw  = 3'd1,
     StMul   = 3'd2,
     StAdd   = 3'd3,
-    StReply = 3'd4
+    StReply = 3'd4,
+    StWrite = 3'd5
   } state_e;
 
   // acceptance rule of a candidate
@@ -361,7 +363,11 @@ module lzp_rand
             state_q <= StIdle;
           end else if (draw_done) begin
             error_q <= (op_q == RN_DRAW || op_q == RN_FIELD) && !(found_q || accept);
-            state_q <= (op_q == RN_BLIND) ? StMul : StReply;
+            case (op_q)
+              RN_BLIND: state_q <= StMul;
+              RN_LWORD: state_q <= StWrite;
+              default:  state_q <= StReply;
+            endcase
           end else if (timeout) begin
             error_q <= 1'b1;
             state_q <= StReply;
@@ -378,6 +384,11 @@ module lzp_rand
             scalar_valid_q <= 1'b1;
           end
         end
+        StWrite: begin
+          if (bn_ready_i) begin
+            state_q <= StReply;
+          end
+        end
         StReply: begin
           if (rsp_ready_i) begin
             state_q <= StIdle;
@@ -392,13 +403,17 @@ module lzp_rand
   // Response
   // ===========================================================================
 
+  logic writes_register;
+
+  assign writes_register = (op_q != RN_BLIND) && (op_q != RN_LWORD);
+
   always_comb begin
     rsp_o                  = '0;
     rsp_o.dst              = dst_q;
-    rsp_o.wen              = (op_q != RN_BLIND);
+    rsp_o.wen              = writes_register;
     rsp_o.secret           = (op_q == RN_DRAW);
     rsp_o.flags[FlagError] = error_q;
-    if (!error_q && op_q != RN_BLIND) begin
+    if (!error_q && writes_register) begin
       rsp_o.data = result_q;
     end
   end
@@ -421,7 +436,7 @@ module lzp_rand
   ));
   a_req_op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> req_i.op inside {RN_DRAW, RN_FIELD, RN_BLIND, RN_WORD});
+    req_valid_i |-> req_i.op inside {RN_DRAW, RN_FIELD, RN_BLIND, RN_WORD, RN_LWORD});
   a_ent_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ent_valid_i && !ent_ready_o |=> ent_valid_i && $stable(
@@ -452,6 +467,15 @@ module lzp_rand
                  && word_q == '0 && cand_q == '0 && !found_q && !less_q && !nonzero_q
                  && result_q == '0 && sum_q == '0 && carry_q == '0 && multiplier_q == '0
                  && wait_q == '0);
+  a_bn_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bn_valid_o && !bn_ready_i |=> bn_valid_o && $stable(
+      bn_req_o
+  ));
+  a_bn_only_blinding_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bn_valid_o |-> op_q == RN_LWORD && bn_req_o.write && !bn_req_o.secret
+                   && bn_req_o.addr[RegionShift-1:0] == '0);
   a_timeout_only_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       timeout_o
@@ -461,13 +485,31 @@ module lzp_rand
 `endif
 
   // ===========================================================================
-  // Blinding word of the long path, not yet driven
+  // Blinding word of the long path
   // ===========================================================================
 
-  logic unused_bn;
+  bn_region_t region_q;
 
-  assign bn_valid_o = 1'b0;
-  assign bn_req_o   = '0;
-  assign unused_bn  = bn_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q <= '0;
+    end else if (req_fire) begin
+      region_q <= req_i.imm[RnLongRegionLsb+:BnRegionWidth];
+    end
+  end
+
+  // The word is written untagged. The first stage has no source of tags, and
+  // a tagged r would tag the blinded exponent and so every result of MODEXP
+  // with PRIME, whose store would then be refused with FAULT.
+  always_comb begin
+    bn_req_o = '0;
+    if (state_q == StWrite) begin
+      bn_req_o.write = 1'b1;
+      bn_req_o.addr  = bn_addr_t'(region_q) << RegionShift;
+      bn_req_o.data  = bn_word_t'(result_q[WordWidth-1:0]);
+    end
+  end
+
+  assign bn_valid_o = (state_q == StWrite);
 
 endmodule

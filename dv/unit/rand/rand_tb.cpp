@@ -27,6 +27,10 @@ constexpr int kOpDraw = 0;
 constexpr int kOpField = 1;
 constexpr int kOpBlind = 2;
 constexpr int kOpWord = 3;
+constexpr int kOpLongWord = 4;
+constexpr int kRegions = 64;
+constexpr int kRegionWords = 8;
+constexpr int kBnDataWords = 8;
 constexpr int kFieldBinary = 0;
 constexpr int kFieldPrime = 1;
 
@@ -129,6 +133,28 @@ struct Rsp {
   int word_to_scalar = -1;
 };
 
+// one request on the bnmem port
+struct BnWrite {
+  int addr = 0;
+  bool write = false;
+  bool secret = false;
+  std::array<uint32_t, kBnDataWords> data{};
+
+  bool operator==(const BnWrite &o) const {
+    return addr == o.addr && write == o.write && secret == o.secret && data == o.data;
+  }
+};
+
+// the blinding word as bnmem holds it, r in bits [63:0] and zero above
+BnWrite blinding_word(int region, uint64_t r) {
+  BnWrite w;
+  w.addr = region * kRegionWords;
+  w.write = true;
+  w.data[0] = uint32_t(r);
+  w.data[1] = uint32_t(r >> 32);
+  return w;
+}
+
 // ---------------------------------------------------------------------------
 // Driver
 // ---------------------------------------------------------------------------
@@ -143,7 +169,16 @@ struct Bench {
   uint64_t last_word_cycle = 0;
   int errors = 0;
 
-  Bench(Vrand_tb_top *d, uint64_t seed) : dut(d), clock(d), rng(seed) {}
+  // bnmem port, with a generator of its own so that the other cases see the
+  // same entropy stream and handshakes as before the port was driven
+  std::mt19937_64 ready_rng;
+  int ready_percent = 100;
+  int imm = 0;
+  std::vector<BnWrite> writes;
+  bool bn_waiting = false;
+  BnWrite bn_offered;
+
+  Bench(Vrand_tb_top *d, uint64_t seed) : dut(d), clock(d), rng(seed), ready_rng(seed + 1) {}
 
   void fail(const char *what) {
     if (errors < 20) std::printf("  cycle %llu: %s\n", (unsigned long long)clock.cycle(), what);
@@ -156,6 +191,8 @@ struct Bench {
     dut->rsp_ready_i = 0;
     dut->stop_i = 0;
     dut->timeout_i = 1000;
+    dut->bn_ready_i = 1;
+    dut->req_imm_i = 0;
     clock.reset(1, 0, [&] {
       if (dut->ent_ready_o) fail("entropy port ready in reset");
     });
@@ -163,13 +200,34 @@ struct Bench {
 
   void eval() { clock.eval(); }
 
+  BnWrite bn_request() const {
+    BnWrite w;
+    w.addr = dut->bn_addr_o;
+    w.write = dut->bn_write_o;
+    w.secret = dut->bn_secret_o;
+    for (int i = 0; i < kBnDataWords; i++) w.data[i] = dut->bn_data_o[i];
+    return w;
+  }
+
+  // A request refused by bn_ready_i must be offered again unchanged.
+  void watch_bn() {
+    BnWrite now = bn_request();
+    if (bn_waiting && (!dut->bn_valid_o || !(now == bn_offered)))
+      fail("bnmem request changed before it was taken");
+    bn_waiting = dut->bn_valid_o && !dut->bn_ready_i;
+    bn_offered = now;
+    if (dut->bn_valid_o && dut->bn_ready_i) writes.push_back(now);
+  }
+
   // the entropy source holds a word once offered, until it is taken
   void tick() {
     if (!dut->ent_valid_i && !stream.empty() && int(rng() % 100) < valid_percent) {
       dut->ent_valid_i = 1;
       dut->ent_data_i = stream.front();
     }
+    dut->bn_ready_i = int(ready_rng() % 100) < ready_percent;
     clock.eval();
+    watch_bn();
     bool taken = dut->ent_valid_i && dut->ent_ready_o;
     clock.tick();
     if (taken) {
@@ -194,6 +252,7 @@ struct Bench {
     dut->req_op_i = op;
     dut->req_dst_i = 21;
     dut->req_csel_i = csel;
+    dut->req_imm_i = imm;
     put(dut->req_a_i, a ? a : zero.v, kOperandBytes);
     put(dut->req_b_i, b ? b : zero.v, kOperandBytes);
     if (lzp_tb::send(*this, dut->req_valid_i, dut->req_ready_o, 100) < 0) fail("request never accepted");
@@ -228,6 +287,22 @@ struct Bench {
     tick();
     dut->rsp_ready_i = 0;
     return r;
+  }
+
+  // settings of the port models between cases
+  void restore() {
+    imm = 0;
+    ready_percent = 100;
+    valid_percent = 70;
+    dut->stop_i = 0;
+    dut->timeout_i = 1000;
+  }
+
+  // takes a response already on offer in one edge
+  void take_response() {
+    dut->rsp_ready_i = 1;
+    tick();
+    dut->rsp_ready_i = 0;
   }
 
   // takes the words left over by RN_WORD requests, so the stream is empty
@@ -599,6 +674,17 @@ int main(int argc, char **argv) {
     return b.consumed == target && dut->ent_ready_o && !dut->rsp_valid_o;
   };
 
+  // The word and the stop arrive in one edge, and the stop is held for six
+  // cycles. The word must stay on the port, untaken.
+  auto stop_on_word = [&](uint64_t held) {
+    b.stream.push_back(held);
+    dut->ent_valid_i = 1;
+    dut->ent_data_i = held;
+    size_t before = b.consumed;
+    bool ok = stop_for(6);
+    return ok && b.consumed == before && dut->ent_valid_i && dut->ent_data_i == held;
+  };
+
   run("a stop cancels a draw and leaves its edge's word", [&] {
     b.drain();
     Curve &c = curves[0];
@@ -608,14 +694,7 @@ int main(int argc, char **argv) {
     for (int i = 0; i < 50; i++) b.tick();
     dut->eval();
     bool ok = dut->ent_ready_o && !dut->rsp_valid_o;
-    // the word and the stop arrive in one edge
-    uint64_t held = 0x0123456789abcdefull;
-    b.stream.push_back(held);
-    dut->ent_valid_i = 1;
-    dut->ent_data_i = held;
-    size_t before = b.consumed;
-    ok &= stop_for(6);
-    ok &= b.consumed == before && dut->ent_valid_i && dut->ent_data_i == held;
+    ok &= stop_on_word(0x0123456789abcdefull);
     // the next draw starts with the held word and no state of the cancelled one
     b.push_random(400);
     ok &= check_draw(kOpDraw, c, "draw after a stop");
@@ -735,6 +814,201 @@ int main(int argc, char **argv) {
     dut->stop_i = 0;
     dut->timeout_i = 1000;
     return ok;
+  });
+
+  // ===========================================================================
+  // Blinding word of the long path
+  // ===========================================================================
+
+  run("no bnmem write by the other draws", [&] { return b.writes.empty(); });
+
+  // Checks the response of an RN_LWORD that wrote r to the region, and that
+  // its write was the only one since the given count.
+  auto wrote = [&](const Rsp &r, size_t first, int region, uint64_t word) {
+    bool ok = !r.error && !r.wen && !r.secret && BN_is_zero(r.data.v) && b.writes.size() == first + 1;
+    if (ok) ok = b.writes.back() == blinding_word(region, word);
+    if (!ok)
+      std::printf("  region %d word %016llx: %zu writes, error %d wen %d\n", region, (unsigned long long)word,
+                  b.writes.size() - first, r.error, r.wen);
+    return ok;
+  };
+
+  // The RN_LWORD after a cancelled or timed-out one writes the given word and
+  // clears the timeout. The settings of the case are restored.
+  auto next_writes = [&](size_t first, int region, uint64_t word) {
+    Rsp r = b.request(kOpLongWord, nullptr);
+    bool ok = wrote(r, first, region, word) && !r.timeout && !dut->timeout_o;
+    b.restore();
+    return ok;
+  };
+
+  run("RN_LWORD writes r to word 0 of every region", [&] {
+    b.drain();
+    bool ok = true;
+    for (int i = 0; i < 3 * kRegions; i++) {
+      int region = i % kRegions;
+      uint64_t word = i == 0 ? 0 : (i == 1 ? ~uint64_t(0) : b.rng());
+      // the bits of imm above the region are left random in the last third
+      b.imm = region | (i >= 2 * kRegions ? int(b.rng() % 64) << 6 : 0);
+      b.ready_percent = i < kRegions ? 100 : 40;
+      b.stream.push_back(word);
+      size_t first = b.writes.size();
+      size_t before = b.consumed;
+      Rsp r = b.request(kOpLongWord, nullptr);
+      ok &= wrote(r, first, region, word) && b.consumed == before + 1;
+    }
+    b.restore();
+    return ok && b.stream.empty();
+  });
+
+  run("RN_LWORD keeps the draw order", [&] {
+    // a word between two nonce draws, each predicted from the stream
+    b.drain();
+    Curve &c = curves[1];
+    bool ok = true;
+    for (int i = 0; i < 10; i++) {
+      b.push_random(200);
+      ok &= check_draw(kOpDraw, c, "draw before a blinding word");
+      uint64_t word = b.stream.front();
+      b.imm = 18;
+      size_t first = b.writes.size();
+      ok &= wrote(b.request(kOpLongWord, nullptr), first, 18, word);
+      b.restore();
+      ok &= check_draw(kOpDraw, c, "draw after a blinding word");
+      b.drain();
+    }
+    return ok;
+  });
+
+  run("RN_LWORD holds its write until bn_ready_i", [&] {
+    b.drain();
+    // A short timeout, which the wait for bnmem must not start. The words are
+    // offered at once, so the entropy wait itself stays below it.
+    dut->timeout_i = 5;
+    b.valid_percent = 100;
+    b.ready_percent = 0;
+    b.imm = 37;
+    uint64_t word = b.rng();
+    uint64_t next = b.rng();
+    b.stream.push_back(word);
+    b.stream.push_back(next);
+    size_t first = b.writes.size();
+    b.start(kOpLongWord, nullptr);
+    bool ok = lzp_tb::wait_for(b, dut->bn_valid_o, 100) >= 0;
+    size_t consumed = b.consumed;
+    for (int i = 0; i < 40; i++) {
+      dut->eval();
+      ok &= dut->bn_valid_o && !dut->rsp_valid_o && !dut->req_ready_o && !dut->ent_ready_o &&
+            !dut->cancel_o && !dut->timeout_o;
+      b.tick();
+    }
+    ok &= b.consumed == consumed && b.writes.size() == first;
+    // written in the first edge with bn_ready_i, answered in the next cycle
+    b.ready_percent = 100;
+    b.tick();
+    dut->eval();
+    ok &= !dut->bn_valid_o && dut->rsp_valid_o && b.writes.size() == first + 1 &&
+          b.writes.back() == blinding_word(37, word);
+    bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+    ok &= !error && !dut->rsp_wen_o && !dut->rsp_secret_o && !dut->timeout_o;
+    b.take_response();
+    // the word behind r was left for the next draw
+    ok &= dut->ent_valid_i && dut->ent_data_i == next;
+    b.drain();
+    b.restore();
+    return ok && b.consumed == consumed + 1;
+  });
+
+  // Starts a case that stops an RN_LWORD to the region, with no timeout and
+  // the stream empty. Returns the count of writes before it.
+  auto stop_case = [&](int region) {
+    b.drain();
+    dut->timeout_i = 0;
+    b.imm = region;
+    return b.writes.size();
+  };
+
+  run("a stop after r lets the RN_LWORD write finish", [&] {
+    size_t first = stop_case(63);
+    b.ready_percent = 0;
+    uint64_t word = b.rng();
+    b.stream.push_back(word);
+    b.start(kOpLongWord, nullptr);
+    bool ok = lzp_tb::wait_for(b, dut->bn_valid_o, 100) >= 0;
+    dut->stop_i = 1;
+    bool cancelled = false;
+    for (int i = 0; i < 10; i++) {
+      dut->eval();
+      cancelled |= dut->cancel_o;
+      b.tick();
+    }
+    b.ready_percent = 100;
+    ok &= lzp_tb::wait_for(b, dut->rsp_valid_o, 10, [&] { cancelled |= dut->cancel_o; }) >= 0;
+    bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+    ok &= !cancelled && !error && !dut->rsp_wen_o && b.writes.size() == first + 1 &&
+          b.writes.back() == blinding_word(63, word);
+    b.take_response();
+    b.restore();
+    return ok;
+  });
+
+  run("a stop with the request cancels RN_LWORD", [&] {
+    // the stop is already high in the edge that takes the request
+    size_t first = stop_case(9);
+    uint64_t word = b.rng();
+    b.stream.push_back(word);
+    size_t before = b.consumed;
+    dut->stop_i = 1;
+    b.start(kOpLongWord, nullptr);
+    bool ok = stop_for(5);
+    for (int i = 0; i < 20; i++) {
+      dut->eval();
+      ok &= !dut->bn_valid_o && !dut->rsp_valid_o;
+      b.tick();
+    }
+    ok &= b.consumed == before && b.writes.size() == first;
+    // the next RN_LWORD takes the word the cancelled one left
+    ok &= next_writes(first, 9, word);
+    return ok && b.consumed == before + 1 && b.stream.empty();
+  });
+
+  run("a stop in the entropy wait cancels RN_LWORD", [&] {
+    size_t first = stop_case(32);
+    b.start(kOpLongWord, nullptr);
+    for (int i = 0; i < 30; i++) b.tick();
+    dut->eval();
+    bool ok = dut->ent_ready_o && !dut->bn_valid_o && !dut->rsp_valid_o;
+    uint64_t held = 0xfedcba9876543210ull;
+    ok &= stop_on_word(held) && b.writes.size() == first;
+    ok &= next_writes(first, 32, held);
+    return ok && b.stream.empty();
+  });
+
+  run("RN_LWORD times out as the other draws", [&] {
+    b.drain();
+    dut->timeout_i = 20;
+    b.imm = 18;
+    size_t first = b.writes.size();
+    b.start(kOpLongWord, nullptr);
+    bool offered = false;
+    int waited = lzp_tb::wait_for(b, dut->timeout_o, 40, [&] { offered |= dut->bn_valid_o; });
+    std::printf("  timeout_o high %d cycles after the accept edge\n", waited + 1);
+    dut->eval();
+    bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+    Bn data = get(dut->rsp_data_o, kOperandBytes);
+    bool ok = waited + 1 == 21 && dut->rsp_valid_o && error && !dut->rsp_wen_o && BN_is_zero(data.v);
+    b.take_response();
+    for (int i = 0; i < 20; i++) {
+      dut->eval();
+      offered |= dut->bn_valid_o;
+      ok &= dut->timeout_o;
+      b.tick();
+    }
+    ok &= !offered && b.writes.size() == first;
+    // the next request clears it
+    uint64_t word = b.rng();
+    b.stream.push_back(word);
+    return next_writes(first, 18, word) && ok;
   });
 
   run("no assertion failed", [&] { return !Verilated::gotError(); });

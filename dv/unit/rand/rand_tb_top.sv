@@ -27,6 +27,7 @@ module rand_tb_top
   input  logic [UnitOpWidth-1:0] req_op_i,
   input  reg_addr_t              req_dst_i,
   input  logic [1:0]             req_csel_i,
+  input  logic [ImmWidth-1:0]    req_imm_i,
   input  operand_t               req_a_i,
   input  operand_t               req_b_i,
 
@@ -41,13 +42,21 @@ module rand_tb_top
   output logic                   scalar_valid_o,
   output logic                   scalar_sel_o,
   output scalar_t                scalar_value_o,
-  output logic                   timeout_o
+  output logic                   timeout_o,
+
+  output logic                   bn_valid_o,
+  input  logic                   bn_ready_i,
+  output logic                   bn_write_o,
+  output bn_addr_t               bn_addr_o,
+  output logic                   bn_secret_o,
+  output bn_word_t               bn_data_o
 );
 
   lzp_curve_t      curve;
   lzp_dp_req_t     req;
   lzp_dp_rsp_t     rsp;
   lzp_scalar_rsp_t scalar;
+  lzp_bn_dma_req_t bn_req;
 
   always_comb begin
     curve                  = '0;
@@ -62,6 +71,7 @@ module rand_tb_top
     req.op                 = req_op_i;
     req.dst                = req_dst_i;
     req.csel               = req_csel_i;
+    req.imm                = req_imm_i;
     req.a                  = req_a_i;
     req.b                  = req_b_i;
   end
@@ -85,9 +95,9 @@ module rand_tb_top
     .scalar_valid_o(scalar_valid_o),
     .scalar_o      (scalar),
     .timeout_o     (timeout_o),
-    .bn_valid_o    (),
-    .bn_ready_i    (1'b1),
-    .bn_req_o      ()
+    .bn_valid_o    (bn_valid_o),
+    .bn_ready_i    (bn_ready_i),
+    .bn_req_o      (bn_req)
   );
 
   assign rsp_dst_o      = rsp.dst;
@@ -97,5 +107,9 @@ module rand_tb_top
   assign rsp_data_o     = rsp.data;
   assign scalar_sel_o   = scalar.sel;
   assign scalar_value_o = scalar.value;
+  assign bn_write_o     = bn_req.write;
+  assign bn_addr_o      = bn_req.addr;
+  assign bn_secret_o    = bn_req.secret;
+  assign bn_data_o      = bn_req.data;
 
 endmodule
