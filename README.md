@@ -207,7 +207,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits, and the blinding product r*(m - 1) at s = 64 returns 17 chunks. LPMUL is not exercised by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
-| The blinding word of `lzp_rand` has no write port into bnmem yet | the transfer port can carry it once `lzp_dma` and `lzp_rand` are changed |
+| The blinding-word write of `lzp_rand` (RN_LWORD) is checked at the unit only | `make test-rand` drives its bnmem port with a testbench model of the transfer port's ready, not with `lzp_bn`, and no program issues RN_LWORD yet. Its planted bug M33 was run alone with `python3 dv/mutants/mutate.py run --only M33` and killed; the table of 31 rows has not been run in full since M33 was added |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
