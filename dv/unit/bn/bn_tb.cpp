@@ -331,6 +331,13 @@ class Bench {
     return r;
   }
 
+  mpz_class macro_word(int bank, int addr) {
+    top_->peek_bank_i = bank;
+    top_->peek_addr_i = addr;
+    top_->eval();
+    return get(top_->peek_data_o);
+  }
+
   bool span_secret(int addr, int words) {
     top_->dma_span_addr_i = addr;
     top_->dma_span_words_i = words;
@@ -589,6 +596,11 @@ int main(int argc, char** argv) {
     }
     tally.check(span_ok, "span tag query");
 
+    // every word written and half of them tagged before the scrub
+    for (int addr = 0; addr < 512; addr++) {
+      bench.write_word(addr, random_bits(rng, 256) | 1, addr & 1);
+    }
+
     // scrub
     bench.top()->scrub_i = 1;
     bench.step();
@@ -608,6 +620,12 @@ int main(int argc, char** argv) {
     }
     for (int addr = 0; addr < 512; addr += 31) clean = clean && !bench.span_secret(addr, 31);
     tally.check(clean, "scrub clears every word and tag in %d cycles", cycles);
+
+    bool wiped = true;
+    for (int bank = 0; bank < 2; bank++) {
+      for (int addr = 0; addr < 256; addr++) wiped = wiped && bench.macro_word(bank, addr) == 0;
+    }
+    tally.check(wiped, "scrub writes zero to every macro word");
   }
 
   // streams against GMP at every length and placement
@@ -834,6 +852,61 @@ int main(int argc, char** argv) {
     tally.check(ok, "LSQR then dependent LMUL s %d", s);
     bench.write_value(36 * kRegion, 0, n);
   }
+
+  // window select and window product from a partly tagged exponent
+  {
+    const int s = 8;
+    const int n = 2;
+    const int bits = 64 * s;
+    const mpz_class m = random_bits(rng, bits) | 1 | (mpz_class(1) << (bits - 1));
+    const mpz_class r = mpz_class(1) << bits;
+    mpz_class rinv;
+    mpz_invert(rinv.get_mpz_t(), r.get_mpz_t(), m.get_mpz_t());
+    const mpz_class a = random_bits(rng, bits) % m;
+    std::vector<mpz_class> table(16);
+    for (int w = 0; w < 16; w++) {
+      table[w] = random_bits(rng, bits) % m;
+      bench.write_value((32 + 2 * w) * kRegion, table[w], n);
+    }
+    bench.write_value(0, m, n);
+    bench.write_value(2 * kRegion, a, n);
+
+    // word 1 of the exponent is tagged
+    const int exp_bits = 512;
+    const mpz_class e = random_bits(rng, exp_bits);
+    bench.write_value(4 * kRegion, e, 2, 0x2);
+
+    Insn ld;
+    ld.op = LMODLD;
+    ld.words = n;
+    ld.long_words = s;
+    bool ok = bench.run(ld) == 0 && bench.wait_idle();
+    tally.check(ok, "LMODLD s %d before the window products", s);
+
+    Insn cur;
+    cur.op = LCUR;
+    cur.a = 4;
+    cur.b = 32;
+    cur.index = exp_bits - 4;
+    for (int op : {LWSEL, LMULW}) {
+      ok = bench.run(cur) == 0;
+      int wrong = 0;
+      for (int pos = exp_bits - 4; pos >= 0 && ok; pos -= 4) {
+        const int w = int(mpz_class((e >> pos) & 15).get_ui());
+        Insn step{op, 0, 2, 0, 14, n, s};
+        ok = bench.run(step) == 0 && bench.wait_idle();
+        const mpz_class expected = op == LWSEL ? table[w] : a * table[w] * rinv % m;
+        if (bench.read_value(14 * kRegion, n) != expected
+            || !check.tags_all(14 * kRegion, n, pos >= 256)) {
+          wrong++;
+        }
+      }
+      tally.check(ok && wrong == 0, "%s over %d windows, tag from exponent word 1: %d wrong",
+                  op == LWSEL ? "LWSEL" : "LMULW", exp_bits / 4, wrong);
+    }
+    bench.write_value(4 * kRegion, 0, 2);
+  }
+
   tally.check(!bench.error_seen(), "no product operand lost its bank");
   tally.check(bench.mul().errors == 0, "multiplier model saw invertible moduli");
 

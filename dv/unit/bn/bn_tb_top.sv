@@ -66,7 +66,11 @@ module bn_tb_top
   input  bn_len_t  dma_span_words_i,
   output logic     dma_span_secret_o,
 
-  output logic error_o
+  output logic error_o,
+
+  input  logic                       peek_bank_i,
+  input  logic [BnBankAddrWidth-1:0] peek_addr_i,
+  output bn_word_t                   peek_data_o
 );
 
   lzp_bn_req_t     req;
@@ -122,6 +126,11 @@ module bn_tb_top
   assign lm_feed_b_secret_o = lm_req.feed_b_secret;
   assign dma_rsp_secret_o   = dma_rsp.secret;
   assign dma_rsp_data_o     = dma_rsp.data;
+
+  // The written bits hide a stale macro word from every port, so the scrub's
+  // own writes are read from the simulation model of the banks.
+  assign peek_data_o = peek_bank_i ? u_bn.u_mem.gen_bank[1].u_ram.mem_q[peek_addr_i]
+                                   : u_bn.u_mem.gen_bank[0].u_ram.mem_q[peek_addr_i];
 
   lzp_bn u_bn (
     .clk_i            (clk_i),
