@@ -173,7 +173,7 @@ with a memory latency of 10 cycles.
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`) | `make mutants-ci` |
+| Planted bugs | every row killed, at most 2 waived | 38 rows. M02 to M32: 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). M33 to M40, on the long path: 8 of 8 killed, run on their own and not yet in a full run | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="M33 M34 M35 M36 M37 M38 M39 M40"` |
 
 The counts of programs that have no target are listed in the table below,
 at the ports. VERIFY counts depend on the bits of u1 and u2.
@@ -226,7 +226,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
-| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and no planted bug covers it yet |
+| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and planted bugs M38 to M40 run against it |
 | The long mode roughly doubles the Montgomery multiplier | the unit grew from 109,908 to 220,595 cells (19,841 to 35,857 registers) in the synthesis estimate, and its slack at 384 MHz fell from 42 to 25 ps on a path of the short mode's final stage (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
