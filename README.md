@@ -173,7 +173,7 @@ with a memory latency of 10 cycles.
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | 38 rows. M02 to M32: 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). M33 to M40, on the long path: 8 of 8 killed, run on their own and not yet in a full run | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="M33 M34 M35 M36 M37 M38 M39 M40"` |
+| Planted bugs | every row killed, at most 2 waived | 38 rows. M02 to M32: 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). M02, M11 and M15 were then moved to their shifted lines and killed again, run on their own. M33 to M40, on the long path: 8 of 8 killed, run on their own and not yet in a full run | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="..."` with the rows named |
 
 The counts of programs that have no target are listed in the table below,
 at the ports. VERIFY counts depend on the bits of u1 and u2.
