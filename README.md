@@ -172,7 +172,7 @@ with a memory latency of 10 cycles.
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`) | `make mutants-ci` |
+| Planted bugs | every row killed, at most 2 waived | 39 rows. M02 to M32: 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). M02, M11 and M15 were then moved to their shifted lines and killed again, run on their own. M33 to M41, on the long path: 9 of 9 killed, run on their own and not yet in a full run | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="..."` with the rows named |
 
 The counts of programs that have no target are listed in the table below,
 at the ports. VERIFY counts depend on the bits of u1 and u2.
@@ -210,7 +210,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | A long store reads its words twice | the tag check reads every word of the area through the transfer port before AW, a pass of ceil(L/32) reads. `lzp_bn` gives the tags of a span in one cycle at its span port, which `lzp_dma` has no port for |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
 | Short stores put the register bytes above the operand length on W without strobes | only the result bytes are strobed, as specified, but the other bytes of a little-endian store carry whatever the register holds there (a check of the long store cases found it when applied to short stores). Long stores send zero in every byte without a strobe |
-| The blinding-word write of `lzp_rand` (RN_LWORD) is checked at the unit only | `make test-rand` drives its bnmem port with a testbench model of the transfer port's ready, not with `lzp_bn`, and no program issues RN_LWORD yet. Its planted bug M33 was run alone with `python3 dv/mutants/mutate.py run --only M33` and killed; the table of 31 rows has not been run in full since M33 was added |
+| The blinding-word write of `lzp_rand` (RN_LWORD) is checked at the unit only | `make test-rand` drives its bnmem port with a testbench model of the transfer port's ready, not with `lzp_bn`, and no program issues RN_LWORD yet. Its planted bug M41 (numbered M33 when it was run) was run alone with `python3 dv/mutants/mutate.py run --only M33` and killed; the table has not been run in full since it was added |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
@@ -229,7 +229,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
-| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and no planted bug covers it yet |
+| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and planted bugs M38 to M40 run against it |
 | The long mode roughly doubles the Montgomery multiplier | the unit grew from 109,908 to 220,595 cells (19,841 to 35,857 registers) in the synthesis estimate, and its slack at 384 MHz fell from 42 to 25 ps on a path of the short mode's final stage (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
