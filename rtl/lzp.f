@@ -37,10 +37,12 @@ rtl/lzp_seq_rom_prime.sv
 rtl/lzp_seq_rom_sign.sv
 rtl/lzp_seq_rom_verify.sv
 rtl/lzp_seq_rom_mont.sv
+rtl/lzp_seq_rom_long.sv
 rtl/lzp_seq_rom.sv
 rtl/lzp_seq_scalar.sv
 rtl/lzp_seq_issue.sv
 rtl/lzp_seq_ctrl.sv
+rtl/lzp_seq_length.sv
 rtl/lzp_seq.sv
 rtl/lzp_dma_read.sv
 rtl/lzp_dma_write.sv

@@ -109,6 +109,7 @@ module lzp_seq
   logic        drained;
   logic        key_used;
   logic        clear;
+  logic        long_job;
 
   lzp_seq_ctrl #(
     .Cfg(Cfg)
@@ -149,7 +150,29 @@ module lzp_seq
     .entropy_timeout_i(entropy_timeout_i),
     .dma_idle_i       (dma_idle_i),
     .fault_zero_o     (fault_zero_o),
-    .withdraw_o       (withdraw_o)
+    .withdraw_o       (withdraw_o),
+    .long_job_o       (long_job),
+    .bn_idle_i        (bn_idle_i),
+    .bn_flush_o       (bn_flush_o),
+    .bn_scrub_o       (bn_scrub_o),
+    .bn_scrub_busy_i  (bn_scrub_busy_i),
+    .bn_error_i       (bn_error_i)
+  );
+
+  // ===========================================================================
+  // Long lengths
+  // ===========================================================================
+
+  lzp_long_len_t long_len[Cfg.LongContexts];
+
+  lzp_seq_length #(
+    .Cfg(Cfg)
+  ) u_length (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .load_i(job_valid_i && job_ready_o),
+    .desc_i(job_i.desc),
+    .len_o (long_len)
   );
 
   // ===========================================================================
@@ -246,7 +269,15 @@ module lzp_seq
     .lat_g2_mul_i      (lat_g2_mul_i),
     .lat_g2_sqr_i      (lat_g2_sqr_i),
     .lat_gp_p_i        (lat_gp_p_i),
-    .lat_gp_n_i        (lat_gp_n_i)
+    .lat_gp_n_i        (lat_gp_n_i),
+    .long_job_i        (long_job),
+    .long_len_i        (long_len),
+    .bn_req_valid_o    (bn_req_valid_o),
+    .bn_req_ready_i    (bn_req_ready_i),
+    .bn_req_o          (bn_req_o),
+    .bn_rsp_valid_i    (bn_rsp_valid_i),
+    .bn_rsp_i          (bn_rsp_i),
+    .bn_idle_i         (bn_idle_i)
   );
 
   // ===========================================================================
@@ -263,18 +294,5 @@ module lzp_seq
   a_quiet_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_o |-> job_active_o);
 `endif
-
-  // ===========================================================================
-  // Long-integer unit, not yet driven
-  // ===========================================================================
-
-  logic unused_bn;
-
-  assign bn_req_valid_o = 1'b0;
-  assign bn_req_o = '0;
-  assign bn_flush_o = 1'b0;
-  assign bn_scrub_o = 1'b0;
-  assign unused_bn      = ^{bn_req_ready_i, bn_rsp_valid_i, bn_rsp_i, bn_idle_i, bn_scrub_busy_i,
-                            bn_error_i};
 
 endmodule

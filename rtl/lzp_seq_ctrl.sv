@@ -60,10 +60,20 @@ module lzp_seq_ctrl
   input  logic entropy_timeout_i,
   input  logic dma_idle_i,
   output logic fault_zero_o,
-  output logic withdraw_o
+  output logic withdraw_o,
+
+  // long-integer unit
+  output logic long_job_o,
+  input  logic bn_idle_i,
+  output logic bn_flush_o,
+  output logic bn_scrub_o,
+  input  logic bn_scrub_busy_i,
+  input  logic bn_error_i
 );
 
   localparam int unsigned SettleCycles = 3;
+  localparam int unsigned LengthWidth = 16;
+  localparam int unsigned MinModBits = 256;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -149,7 +159,7 @@ module lzp_seq_ctrl
       event_stop = StopAborted;
     end else if (watch_bus && bus_error_rise) begin
       event_stop = StopBusError;
-    end else if (watch_bus && store_refused_i) begin
+    end else if (watch_bus && (store_refused_i || bn_error_i)) begin
       event_stop = StopFault;
     end else if (watch_bus && timeout_rise) begin
       event_stop = StopEntropy;
@@ -174,30 +184,44 @@ module lzp_seq_ctrl
   // Admission checks
   // ===========================================================================
 
-  logic        curve_in_range;
-  logic        is_load;
-  lzp_status_e check_status;
-  logic        check_ok;
+  logic                          curve_in_range;
+  logic                          is_load;
+  lzp_status_e                   check_status;
+  logic                          check_ok;
 
-  logic        is_x25519;
-  logic        slot_in_range;
+  logic                          is_x25519;
+  logic                          slot_in_range;
+  logic                          is_long;
+  logic                          length_ok;
 
-  assign is_load        = (job_q.desc.opcode == OP_CURVE_LOAD);
-  assign is_x25519      = (job_q.desc.opcode == OP_X25519);
+  logic        [LengthWidth-1:0] mod_bits;
+  logic        [LengthWidth-1:0] exp_bits;
+
+  assign is_long = job_q.desc.opcode inside {OP_MODEXP_PUB, OP_MODEXP};
+  assign mod_bits = job_q.desc.reserved[DescModBitsLsb+:LengthWidth];
+  assign exp_bits = job_q.desc.reserved[DescExpBitsLsb+:LengthWidth];
+  assign length_ok = mod_bits >= LengthWidth'(MinModBits) && mod_bits <= LengthWidth'(Cfg.LongMaxBits)
+                  && exp_bits != '0 && exp_bits <= mod_bits;
+
+  assign is_load = (job_q.desc.opcode == OP_CURVE_LOAD);
+  assign is_x25519 = (job_q.desc.opcode == OP_X25519);
   assign curve_in_range = (32'(job_q.desc.curve) < Cfg.NumCurves);
 
+  // A long job reads no curve entry and names no slot.
   always_comb begin
     check_ok     = 1'b0;
     check_status = ST_OK;
-    if (!(job_q.desc.opcode inside {[OP_CURVE_LOAD : OP_X25519]})) begin
+    if (!(job_q.desc.opcode inside {[OP_CURVE_LOAD : OP_MODEXP]})) begin
       check_status = ST_BAD_OPCODE;
-    end else if (!curve_in_range) begin
+    end else if (is_long && !length_ok) begin
+      check_status = ST_LENGTH_ERROR;
+    end else if (!is_long && !curve_in_range) begin
       check_status = ST_BAD_CURVE;
     end else if (is_load && !perm_q) begin
       check_status = ST_CURVE_ERROR;
-    end else if (!is_load && !curve_i.valid) begin
+    end else if (!is_load && !is_long && !curve_i.valid) begin
       check_status = ST_BAD_CURVE;
-    end else if (!is_load && (is_x25519 != (curve_i.field == FIELD_MONT))) begin
+    end else if (!is_load && !is_long && (is_x25519 != (curve_i.field == FIELD_MONT))) begin
       check_status = ST_BAD_CURVE;
     end else if (names_slot && !slot_in_range) begin
       check_status = ST_KEY_ERROR;
@@ -237,11 +261,11 @@ module lzp_seq_ctrl
         if (event_now || end_i) state_d = StDrain;
       end
       StDrain: begin
-        if (drained_i && dma_idle_i) state_d = StScrubReq;
+        if (drained_i && dma_idle_i && bn_idle_i) state_d = StScrubReq;
       end
       StScrubReq: state_d = StScrubWait;
       StScrubWait: begin
-        if (!rf_scrub_busy_i) state_d = StDone;
+        if (!rf_scrub_busy_i && !bn_scrub_busy_i) state_d = StDone;
       end
       StDone: begin
         if (done_ready_i) state_d = StIdle;
@@ -304,7 +328,7 @@ module lzp_seq_ctrl
   // Outputs
   // ===========================================================================
 
-  assign job_ready_o = (state_q == StIdle) && !rf_scrub_busy_i;
+  assign job_ready_o = (state_q == StIdle) && !rf_scrub_busy_i && !bn_scrub_busy_i;
   assign idle_o = (state_q == StIdle);
   assign job_active_o = (state_q != StIdle);
   assign job_o = job_q;
@@ -320,6 +344,30 @@ module lzp_seq_ctrl
   assign stop_o = event_now || (state_q inside {StDrain, StScrubReq, StScrubWait, StDone});
   assign clear_o = (state_q == StScrubReq);
   assign rf_scrub_o = (state_q == StScrubReq);
+
+  // ===========================================================================
+  // Long-integer unit
+  // ===========================================================================
+
+  // The flush is held from the cycle after the stop to the end of the job. A
+  // flush in the cycle in which lzp_bn starts its head would drop that head
+  // from the queue although it runs, and a held flush puts it back in the
+  // next cycle, except for a product taken in that cycle. Products are only
+  // issued to an idle unit, so they start in the cycle after their issue,
+  // which a stop can never precede by the one cycle of this register.
+  logic bn_flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bn_flush_q <= 1'b0;
+    end else begin
+      bn_flush_q <= stop_o && job_active_o && is_long;
+    end
+  end
+
+  assign long_job_o = job_active_o && is_long;
+  assign bn_flush_o = bn_flush_q;
+  assign bn_scrub_o = (state_q == StScrubReq) && is_long;
 
   // An abort, ring reset, halt or zeroization also cancels a draw that waits
   // for entropy, from the edge it is seen until the job leaves the drain. A

@@ -66,7 +66,20 @@ module lzp_seq_issue
   input logic [LatencyWidth-1:0] lat_g2_mul_i,
   input logic [LatencyWidth-1:0] lat_g2_sqr_i,
   input logic [LatencyWidth-1:0] lat_gp_p_i,
-  input logic [LatencyWidth-1:0] lat_gp_n_i
+  input logic [LatencyWidth-1:0] lat_gp_n_i,
+
+  // long-integer unit
+  input  logic          long_job_i,
+  input  lzp_long_len_t long_len_i    [Cfg.LongContexts],
+  output logic          bn_req_valid_o,
+  input  logic          bn_req_ready_i,
+  output lzp_bn_req_t   bn_req_o,
+  input  logic          bn_rsp_valid_i,
+  // responses come in order, so their operation is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  lzp_bn_rsp_t   bn_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic          bn_idle_i
 );
 
   localparam int unsigned NumRegs = Cfg.NumRegs;
@@ -76,6 +89,8 @@ module lzp_seq_issue
   localparam int unsigned VarCntWidth = $clog2(VarSlots + 1);
   localparam int unsigned PendingWidth = 6;
   localparam int unsigned UnitWidth = $clog2(NumUnits);
+  localparam int unsigned LongSlots = 8;
+  localparam int unsigned LongCntWidth = $clog2(LongSlots + 1);
 
   typedef logic [UnitWidth-1:0] unit_idx_t;
 
@@ -110,37 +125,47 @@ module lzp_seq_issue
   // ===========================================================================
 
   // the branch and loop fields of a dispatched instruction are not read again
-  logic                           x_valid_q;
+  logic                             x_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  lzp_uinstr_t                    x_ir_q;
+  lzp_uinstr_t                      x_ir_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           x_swap_q;
-  reg_addr_t                      x_ra_q;
-  reg_addr_t                      x_rb_q;
-  logic                           x_go;
+  logic                             x_swap_q;
+  reg_addr_t                        x_ra_q;
+  reg_addr_t                        x_rb_q;
+  logic                             x_go;
 
   // ===========================================================================
   // Scoreboard state
   // ===========================================================================
 
-  logic        [     NumRegs-1:0] busy_q;
-  lzp_res_t                       res_q         [ResDepth];
-  logic        [ VarCntWidth-1:0] var_cnt_q     [NumUnits];
-  logic        [    VarSlots-1:0] var_fl_q      [NumUnits];
-  logic        [PendingWidth-1:0] flag_pend_q;
-  logic        [   FlagWidth-1:0] flags_q;
-  logic        [             1:0] scalar_pend_q;
+  logic          [     NumRegs-1:0] busy_q;
+  lzp_res_t                         res_q           [ResDepth];
+  logic          [ VarCntWidth-1:0] var_cnt_q       [NumUnits];
+  logic          [    VarSlots-1:0] var_fl_q        [NumUnits];
+  logic          [PendingWidth-1:0] flag_pend_q;
+  logic          [   FlagWidth-1:0] flags_q;
+  logic          [             1:0] scalar_pend_q;
+
+  // long instructions
+  logic          [LongCntWidth-1:0] long_cnt_q;
+  logic          [   LongSlots-1:0] long_fl_q;
+  logic                             long_push;
+  logic                             long_ok;
+  logic                             long_product;
+  logic                             transfers_quiet;
+  logic                             bn_quiet;
+  lzp_long_len_t                    long_len;
 
   // write of the current cycle
-  logic                           wr_fixed;
-  logic                           wr_var;
-  logic        [    NumUnits-1:0] var_grant;
-  unit_idx_t                      var_unit;
-  logic                           var_any;
-  rsp_t                           var_rsp;
+  logic                             wr_fixed;
+  logic                             wr_var;
+  logic          [    NumUnits-1:0] var_grant;
+  unit_idx_t                        var_unit;
+  logic                             var_any;
+  rsp_t                             var_rsp;
   // destination and enable of a fixed result come from its reservation
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_t                           fixed_rsp;
+  rsp_t                             fixed_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -234,7 +259,7 @@ module lzp_seq_issue
   logic      flags_settled;
   logic      r_unit_ok;
 
-  assign flags_settled = (flag_pend_q == '0) && !(x_valid_q && x_ir_q.fl);
+  assign flags_settled = (flag_pend_q == '0) && !(x_valid_q && x_ir_q.fl) && (long_fl_q == '0);
   assign r_swap = ir.fsel ? flags_q[FlagZero] : swap_i;
   assign r_uses_scalar = ir.sbit
                       || (!ir.fsel && (ir.ra_sw || ir.rb_sw
@@ -248,6 +273,7 @@ module lzp_seq_issue
     if (ir.fsel && !flags_settled) r_unit_ok = 1'b0;
     if (r_uses_scalar && scalar_pend_q != '0) r_unit_ok = 1'b0;
     if (r_uses_scalar && x_valid_q && x_ir_q.cls == UC_SLOAD) r_unit_ok = 1'b0;
+    if (long_job_i && ir.unit inside {U_DMA, U_RAND} && !bn_quiet) r_unit_ok = 1'b0;
   end
 
   // ===========================================================================
@@ -274,19 +300,22 @@ module lzp_seq_issue
       CdScalar0:  cond_true = scalar_bit_i[0];
       CdScalar1:  cond_true = scalar_bit_i[1];
       CdCoz:      cond_true = (curve_i.field == FIELD_PRIME) && (curve_i.ladder == LADDER_COZ);
+      CdPrime:    cond_true = job_i.desc.flags[FlagPrime] && job_i.desc.opcode == OP_MODEXP;
+      CdModexp:   cond_true = (job_i.desc.opcode == OP_MODEXP);
+      CdWide:     cond_true = 32'(long_len_i[0].mod_words) > LongMaxWords / 2;
       default:    cond_true = 1'b1;
     endcase
   end
 
   always_comb begin
     case (ir.cond)
-      LcLadder:   loop_count = count_t'(curve_i.ladder_len);
-      LcM:        loop_count = count_t'(curve_i.m);
-      LcM1:       loop_count = count_t'(curve_i.m) - 1'b1;
-      LcPWords64: loop_count = count_t'({curve_i.p_words, 6'd0});
-      LcNWords64: loop_count = count_t'({curve_i.n_words, 6'd0});
-      LcCoz:      loop_count = count_t'(curve_i.ladder_len) - count_t'(CozTail);
-      LcCozTail:  loop_count = count_t'(CozTail);
+      LcLadder:    loop_count = count_t'(curve_i.ladder_len);
+      LcM:         loop_count = count_t'(curve_i.m);
+      LcM1:        loop_count = count_t'(curve_i.m) - 1'b1;
+      LcPWords64:  loop_count = count_t'({curve_i.p_words, 6'd0});
+      LcNWords64:  loop_count = count_t'({curve_i.n_words, 6'd0});
+      LcCoz:       loop_count = count_t'(curve_i.ladder_len) - count_t'(CozTail);
+      LcCozTail:   loop_count = count_t'(CozTail);
       LcLogH: begin
         case (curve_i.cofactor)
           4'd2:    loop_count = count_t'(1);
@@ -295,10 +324,89 @@ module lzp_seq_issue
           default: loop_count = count_t'(0);
         endcase
       end
-      LcRest:     loop_count = loop_cnt_q - 1'b1;
-      LcImm:      loop_count = count_t'(ir.imm);
-      default:    loop_count = count_t'(ir.imm);
+      LcRest:      loop_count = loop_cnt_q - 1'b1;
+      LcWindows1:  loop_count = count_t'(long_len.windows) - 1'b1;
+      LcExpBits1:  loop_count = count_t'(long_len.exp_bits) - 1'b1;
+      LcDoublings: loop_count = count_t'(long_len.doublings);
+      LcModWords:  loop_count = count_t'(long_len.mod_words);
+      LcLeft:      loop_count = loop_cnt_q;
+      LcImm:       loop_count = count_t'(ir.imm);
+      default:     loop_count = count_t'(ir.imm);
     endcase
+  end
+
+  // ===========================================================================
+  // Long instructions
+  // ===========================================================================
+
+  // Long instructions never pass a transfer or draw, in either direction, and
+  // a product or context load is only issued to an idle unit. At a stop the
+  // unit then holds at most one product, which bounds the drain, and a
+  // context never changes under a product.
+  assign long_len = long_len_i[ir.ctx[0]];
+  assign long_product = ir.op inside {BN_LMUL, BN_LSQR, BN_LMULW, BN_LPMUL, BN_LMODLD};
+  assign bn_quiet = (long_cnt_q == '0) && bn_idle_i;
+  assign transfers_quiet = !x_valid_q && var_cnt_q[int'(U_DMA)] == '0
+                        && var_cnt_q[int'(U_RAND)] == '0;
+  assign long_ok = transfers_quiet && (!long_product || bn_quiet) && 32'(long_cnt_q) < LongSlots;
+  assign bn_req_valid_o = r_valid && ir.cls == UC_LONG && long_ok;
+  assign long_push = bn_req_valid_o && bn_req_ready_i;
+
+  always_comb begin
+    bn_req_o            = '0;
+    bn_req_o.op         = lzp_bn_op_e'(ir.op);
+    bn_req_o.ctx        = ir.ctx[0];
+    bn_req_o.a          = ir.la;
+    bn_req_o.b          = ir.lb;
+    bn_req_o.d          = ir.ld;
+    bn_req_o.words      = long_len.words;
+    bn_req_o.long_words = long_len.mod_words;
+    // The plain mode of the multiplier takes B of at most 32 words, as many
+    // as its context holds, so a wider plain product is formed in halves.
+    case (ir.csel)
+      2'd1:    bn_req_o.words = long_len.words + 1'b1;
+      2'd2: begin
+        bn_req_o.words      = bn_len_t'(Cfg.BnRegionWords);
+        bn_req_o.long_words = LongWordsWidth'(LongMaxWords / 2);
+      end
+      default: ;
+    endcase
+    bn_req_o.bit_mode = ir.lbit;
+    case (ir.cond)
+      LxModBits:   bn_req_o.index = long_len.mod_bits;
+      LxModTop:    bn_req_o.index = long_len.mod_bits - 1'b1;
+      LxExpBits:   bn_req_o.index = long_len.exp_bits;
+      LxExpTop:    bn_req_o.index = long_len.exp_bits - 1'b1;
+      LxWindowTop: bn_req_o.index = {long_len.windows - 1'b1, 2'b00};
+      default:     bn_req_o.index = bn_bit_t'(ir.imm);
+    endcase
+  end
+
+  // Every long instruction answers once, in order. The flag bits of the
+  // outstanding ones queue as those of the variable-latency units do.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_cnt_q <= '0;
+      long_fl_q  <= '0;
+    end else if (start_i) begin
+      long_cnt_q <= '0;
+      long_fl_q  <= '0;
+    end else begin
+      logic [LongCntWidth-1:0] count;
+      logic [   LongSlots-1:0] pending;
+      count   = long_cnt_q;
+      pending = long_fl_q;
+      if (bn_rsp_valid_i && count != '0) begin
+        count   = count - 1'b1;
+        pending = pending >> 1;
+      end
+      if (long_push) begin
+        pending[count[$clog2(LongSlots)-1:0]] = ir.fl;
+        count = count + 1'b1;
+      end
+      long_cnt_q <= count;
+      long_fl_q  <= pending;
+    end
   end
 
   // ===========================================================================
@@ -320,6 +428,7 @@ module lzp_seq_issue
         end
         UC_JUMP: r_adv = flags_settled;
         UC_LOOP: r_adv = 1'b1;
+        UC_LONG: r_adv = long_ok && bn_req_ready_i;
         UC_END: begin
           r_adv = !x_valid_q || x_go;
           r_end = r_adv;
@@ -584,6 +693,8 @@ module lzp_seq_issue
         flags_q <= fixed_rsp.flags;
       end else if (fl_var) begin
         flags_q <= var_rsp.flags;
+      end else if (bn_rsp_valid_i && long_fl_q[0] && long_cnt_q != '0) begin
+        flags_q <= bn_rsp_i.flags;
       end
       if (start_i) flags_q <= '0;
     end
@@ -636,7 +747,7 @@ module lzp_seq_issue
       key_used_q <= 1'b0;
     end else begin
       if (r_adv && ir.quiet) quiet_q <= 1'b1;
-      if (x_go && x_ir_q.unit == U_DMA && x_ir_q.op == DM_STORE) quiet_q <= 1'b0;
+      if (x_go && x_ir_q.unit == U_DMA && x_ir_q.op inside {DM_STORE, DM_LSTORE}) quiet_q <= 1'b0;
       if (x_go && x_ir_q.unit == U_KEYS && x_ir_q.op == KS_READ) key_used_q <= 1'b1;
       if (start_i || halt || end_o) quiet_q <= 1'b0;
       if (start_i) key_used_q <= 1'b0;
@@ -693,6 +804,11 @@ module lzp_seq_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) drained_o && !running_q |-> !acc_open_q);
   a_scalar_step_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scalar_step_o |-> scalar_pend_q == '0);
+  a_long_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bn_rsp_valid_i && long_fl_q[0] && long_cnt_q != '0 |-> !fl_fixed && !fl_var);
+  a_long_in_long_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bn_req_valid_o |-> long_job_i);
   a_coz_count_positive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid && ir.cls == UC_LOOP && ir.cond == LcCoz |-> 32'(curve_i.ladder_len) > CozTail);

@@ -48,6 +48,10 @@ module lzp_seq_rom
         entry_o       = (field_i == FIELD_BINARY) ? KgEntry : PkEntry;
         entry_valid_o = (field_i != FIELD_MONT);
       end
+      OP_MODEXP_PUB, OP_MODEXP: begin
+        entry_o       = LgEntry;
+        entry_valid_o = 1'b1;
+      end
       default: ;
     endcase
   end
@@ -56,7 +60,7 @@ module lzp_seq_rom
   // Program groups
   // ===========================================================================
 
-  localparam int unsigned NumGroups = 7;
+  localparam int unsigned NumGroups = 8;
 
   lzp_uinstr_t                 group_data[NumGroups];
   logic        [NumGroups-1:0] group_hit;
@@ -101,6 +105,12 @@ module lzp_seq_rom
     .addr_i(addr_i),
     .data_o(group_data[6]),
     .hit_o (group_hit[6])
+  );
+
+  lzp_seq_rom_long u_long (
+    .addr_i(addr_i),
+    .data_o(group_data[7]),
+    .hit_o (group_hit[7])
   );
 
   // groups hold disjoint addresses and drive zero elsewhere

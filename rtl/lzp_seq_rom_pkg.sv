@@ -66,6 +66,34 @@ package lzp_seq_rom_pkg;
   localparam int MFsel = 128;
   localparam int MQuiet = 256;
   localparam int MC1 = 512;
+  localparam int MBit = 1024;
+  localparam int MHalf = 2048;
+
+  // ===========================================================================
+  // bnmem regions of the long programs
+  // ===========================================================================
+
+  localparam int RgM = 0;
+  localparam int RgB = 2;
+  localparam int RgE = 4;
+  localparam int RgEb = 6;
+  // m - 1 and the copy of e sit in bank 1, in T[14]'s area before the table
+  // is formed. The plain product reads its A word from bank 0, and with both
+  // operands in one bank its first fetches can collide from s = 5.
+  localparam int RgTmp = 60;
+  localparam int RgRr = 12;
+  localparam int RgX = 14;
+  localparam int RgOne = 16;
+  localparam int RgRw = 18;
+  localparam int RgFree = 20;  // unused fields, so no false hazard is seen
+  localparam int RgSplit = 24;
+  localparam int RgTable = 32;
+
+  // descriptor pointers of the transfers
+  localparam int PtIn0 = 0;
+  localparam int PtIn1 = 1;
+  localparam int PtIn2 = 2;
+  localparam int PtOut0 = 4;
 
   // ===========================================================================
   // Program labels
@@ -184,6 +212,15 @@ package lzp_seq_rom_pkg;
   localparam pc_t CzLadder = CzField + 11'd29;
   localparam pc_t CzConvert = CzLadder + 11'd19;
   localparam pc_t CzTail = CzConvert + 11'd16;
+  localparam pc_t LgEntry = 11'd1536;
+  localparam pc_t LgExponent = LgEntry + 11'd12;
+  localparam pc_t LgConst = LgExponent + 11'd17;
+  localparam pc_t LgBinary = LgConst + 11'd14;
+  localparam pc_t LgFound = LgBinary + 11'd8;
+  localparam pc_t LgTable = LgFound + 11'd9;
+  localparam pc_t LgWindows = LgTable + 11'd18;
+  localparam pc_t LgConvert = LgWindows + 11'd7;
+  localparam pc_t LgInvalid = LgConvert + 11'd3;
 
   // ===========================================================================
   // Instruction builders
@@ -257,6 +294,61 @@ package lzp_seq_rom_pkg;
   function automatic lzp_uinstr_t ct(logic [UnitOpWidth-1:0] op, int dst, int ra,
                                      lzp_curve_value_e index, int mods);
     return uop(U_CTAB, op, CTX_BIN, dst, ra, None, int'(index), mods);
+  endfunction
+
+  function automatic int tw(int window);
+    return RgTable + 2 * window;
+  endfunction
+
+  // long instruction of context 0, index from a length or the immediate
+  function automatic lzp_uinstr_t lg(lzp_bn_op_e op, int a, int b, int d,
+                                     logic [CondWidth-1:0] index, int imm, int mods);
+    lzp_uinstr_t u;
+    u = '0;
+    u.cls = UC_LONG;
+    u.op = UnitOpWidth'(op);
+    u.la = bn_region_t'(a);
+    u.lb = bn_region_t'(b);
+    u.ld = bn_region_t'(d);
+    u.cond = index;
+    u.imm = ImmWidth'(imm);
+    u.fl = (mods & MFl) != 0;
+    u.lend = (mods & MLend) != 0;
+    u.quiet = (mods & MQuiet) != 0;
+    u.csel = ((mods & MHalf) != 0) ? 2'd2 : ((mods & MC1) != 0) ? 2'd1 : 2'd0;
+    u.lbit = (mods & MBit) != 0;
+    return u;
+  endfunction
+
+  // long instruction whose unused regions name a free area
+  function automatic lzp_uinstr_t lx(lzp_bn_op_e op, int a, int b, int d, int mods);
+    return lg(
+        op,
+        (a == None) ? RgFree : a,
+        (b == None) ? RgFree : b,
+        (d == None) ? RgFree : d,
+        LxImm,
+        0,
+        mods
+    );
+  endfunction
+
+  function automatic lzp_uinstr_t lload(int pointer, int region, int exponent);
+    return uop(
+        U_DMA,
+        DM_LLOAD,
+        CTX_BIN,
+        None,
+        None,
+        None,
+        (exponent << DmLongExpLen) | (region << DmLongRegionLsb) | pointer,
+        0
+    );
+  endfunction
+
+  function automatic lzp_uinstr_t lstore(int pointer, int region);
+    return
+        uop(U_DMA, DM_LSTORE, CTX_BIN, None, None, None, (region << DmLongRegionLsb) | pointer, 0);
   endfunction
 
   function automatic lzp_uinstr_t jmp(logic [CondWidth-1:0] cond, logic neg, pc_t target);
