@@ -122,24 +122,30 @@ module lzp_seq_ctrl
   logic              names_slot;
 
   // Bus error and entropy timeout are levels that their units clear only at
-  // the next job or request, so only their rising edges count.
+  // the next job or request, so only their rising edges count. The error of
+  // lzp_bn holds until reset.
   logic              bus_error_q;
   logic              timeout_q;
+  logic              bn_error_q;
   logic              bus_error_rise;
   logic              timeout_rise;
+  logic              bn_error_rise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_error_q <= 1'b0;
       timeout_q   <= 1'b0;
+      bn_error_q  <= 1'b0;
     end else begin
       bus_error_q <= bus_error_i;
       timeout_q   <= entropy_timeout_i;
+      bn_error_q  <= bn_error_i;
     end
   end
 
   assign bus_error_rise = bus_error_i && !bus_error_q;
   assign timeout_rise   = entropy_timeout_i && !timeout_q;
+  assign bn_error_rise  = bn_error_i && !bn_error_q;
   assign killed         = kill_i[job_q.ring];
   assign in_job         = state_q inside {StCheck, StRun, StDrain};
   assign watch_bus      = state_q inside {StRun, StDrain};
@@ -159,7 +165,7 @@ module lzp_seq_ctrl
       event_stop = StopAborted;
     end else if (watch_bus && bus_error_rise) begin
       event_stop = StopBusError;
-    end else if (watch_bus && (store_refused_i || bn_error_i)) begin
+    end else if (watch_bus && (store_refused_i || bn_error_rise)) begin
       event_stop = StopFault;
     end else if (watch_bus && timeout_rise) begin
       event_stop = StopEntropy;
