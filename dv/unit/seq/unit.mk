@@ -15,9 +15,11 @@ SEQ_RTL   := rtl/lzp_pkg.sv \
              rtl/lzp_seq_rom_sign.sv \
              rtl/lzp_seq_rom_verify.sv \
              rtl/lzp_seq_rom_mont.sv \
+             rtl/lzp_seq_rom_long.sv \
              rtl/lzp_seq_rom.sv \
              rtl/lzp_seq_scalar.sv \
              rtl/lzp_seq_ctrl.sv \
+             rtl/lzp_seq_length.sv \
              rtl/lzp_seq_issue.sv \
              rtl/lzp_seq.sv \
              dv/unit/seq/seq_tb_top.sv
@@ -146,3 +148,31 @@ test-seq-ctab:
 	  $(filter-out dv/%,$(SEQ_RTL)) $(SEQ_UNITS_RTL) $(SEQ_CTAB_RTL) dv/unit/seq/seq_tb_top.sv \
 	  $(SEQ_CPP) -LDFLAGS "-lcrypto"
 	$(SEQ_CTAB_BUILD)/Vseq_tb_top +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED) $(SEQ_ARGS)
+
+# ---------------------------------------------------------------------------
+# Long-integer programs with the long-integer unit and multiplier as RTL
+# ---------------------------------------------------------------------------
+
+# Transfers and the entropy word are modelled at the bnmem transfer port, so
+# the cycle counts printed hold for that model's fixed memory timing.
+# SEQ_MODEXP_ARGS=+large=1 runs MODEXP 2,048 with PRIME and the 4,096-bit jobs
+# in place of the other cases.
+SEQ_MODEXP_BUILD := $(BUILD)/seq/$(SIMULATOR)_modexp
+SEQ_MODEXP_BIN   := $(SEQ_MODEXP_BUILD)/Vmodexp_tb_top
+SEQ_MODEXP_RTL    = $(filter-out dv/%,$(SEQ_RTL)) \
+                    $(filter-out rtl/lzp_pkg.sv dv/%,$(BN_RTL)) \
+                    $(filter-out rtl/lzp_pkg.sv dv/%,$(GFPMUL_RTL)) \
+                    dv/unit/seq/modexp_tb_top.sv
+SEQ_MODEXP_ARGS  ?=
+
+.PHONY: test-seq-modexp
+UNIT_TESTS += test-seq-modexp
+
+$(SEQ_MODEXP_BIN): $(SEQ_MODEXP_RTL) dv/unit/seq/modexp_tb.cpp $(SEQ_HEADERS) dv/unit/seq/unit.mk
+	@mkdir -p $(SEQ_MODEXP_BUILD)
+	$(SIM) $(SIM_FLAGS) --top-module modexp_tb_top -Mdir $(SEQ_MODEXP_BUILD) -o Vmodexp_tb_top \
+	  -CFLAGS "-I$(CURDIR)/dv/common" $(SEQ_MODEXP_RTL) $(abspath dv/unit/seq/modexp_tb.cpp) \
+	  -LDFLAGS "-lgmpxx -lgmp"
+
+test-seq-modexp: $(SEQ_MODEXP_BIN)
+	$(SEQ_MODEXP_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED) $(SEQ_MODEXP_ARGS)
