@@ -278,19 +278,20 @@ accept.
 Sequencer
 =========
 
-A microinstruction is 65 bits with the fields below. The ROM is a hand-written
+A microinstruction is 85 bits with the fields below. The ROM is a hand-written
 case statement, one instruction per line, with an entry label per program.
 The programs are split by group into modules of their own (curve load, code
 shared by both field types, binary curves, prime curves, signing,
-verification and X25519), each driving its instruction for the addresses it
-holds and zero elsewhere. ``lzp_seq_rom_pkg`` holds the register names, the
-labels and the instruction builders, and ``lzp_seq_rom`` holds the entry
-table and ORs the groups together.
+verification, X25519 and the long-integer programs), each driving its
+instruction for the addresses it holds and zero elsewhere.
+``lzp_seq_rom_pkg`` holds the register names, the bnmem regions, the labels
+and the instruction builders, and ``lzp_seq_rom`` holds the entry table and
+ORs the groups together.
 
 ==========  ===================================================================
 Field       Meaning
 ==========  ===================================================================
-cls         unit operation, jump, loop, end or scalar load
+cls         unit operation, jump, loop, end, scalar load or long instruction
 unit, op    target unit and its operation
 ctx         binary, mod p or mod n
 dst, wr     destination register and write enable
@@ -300,10 +301,13 @@ acc         accumulating multiply
 csel        unit constant or scalar register select
 imm         immediate (shift count, value index, memory operand)
 fl          latch the unit's flags
-cond        branch condition, or the count source of a loop
+cond        branch condition, count source of a loop, or index source of a long
+            instruction
 lend, sbit  last instruction of a loop body, advance the scalar bit
 fsel        take the swap bit from the latched zero flag
 quiet       mark the start of the quiet window
+la, lb, ld  bnmem regions of a long instruction
+lbit        bit mode of the exponent cursor
 ==========  ===================================================================
 
 Loops are counted in hardware, with a count taken from the immediate, the
@@ -388,8 +392,11 @@ Long-Integer Path
 The long-integer path adds modular exponentiation for odd moduli of 256 to
 4,096 bits, as Lanzhou-PKA Interface Specification, section Long-Integer
 Programs gives. This section specifies its first stage (MODEXP_PUB and
-MODEXP) ahead of the RTL. None of it is built yet, no test of it has run, and
-every cycle figure in it is a plan. The later stage adds typed keys in slot
+MODEXP). ``lzp_bn``, the long mode of ``lzp_gfpmul`` and the sequencer's part
+are built, and ``make test-seq-modexp`` runs the programs on them with the
+transfers and the blinding word modelled in the testbench. The long transfers
+of ``lzp_dma`` and the blinding word of ``lzp_rand`` are not built yet. Every
+cycle figure in this section is a plan. The later stage adds typed keys in slot
 spans and the RSA and FFDH programs, and is named here only where the first
 stage must leave room for it.
 
@@ -554,21 +561,70 @@ s      C(s)      Lone product    Note
 Long Microinstructions
 ----------------------
 
-A long microinstruction has its own class value. It names an ``lzp_bn``
-operation, a long context and up to three regions in 6-bit fields, and an
-immediate that selects a length or a bit index. Each context has length
-registers loaded at admission: mod_bits, s, n, exp_bits, the window count W
-and the doubling count 64s - mod_bits + 1. Loops take their counts from these
-registers (W - 1 windows, exp_bits bits, the doublings, s) or from the
-immediate (6 squarings, 14 table products), with no branch cycle as today.
-The length check (LENGTH_ERROR) runs with the opcode check at admission, so a
-refused job executes nothing. The long programs sit in a ROM group of their
-own.
+A long microinstruction has its own class value (UC_LONG). Its op field names
+an ``lzp_bn`` operation, bit 0 of ctx names the long context, la, lb and ld
+name the regions of a, b and d, and lbit sets the cursor's bit mode. The
+index of the request is taken from the length registers of the context or
+from the immediate, as cond selects. Its word counts are n and s, or n + 1
+and s where csel is 1, and 8 and 32 where csel is 2. The multiplier takes the
+length of a plain product's B from its context and allows at most 32 words,
+so above 2,048 bits the context is cut to 32 words for the blinding products.
+The index sources are listed in the table below.
 
-Jumps test the flags of the input checks and, in MODEXP_PUB only, the cursor
-bit. The quiet window for the descriptor prefetch starts at the job's first
-product. A long job ends, like any job, with the register-file scrub, which
-runs beside the scrub of bnmem.
+==============  ====================================================
+Source          Index
+==============  ====================================================
+LxImm           the immediate (bit 0 of ONE, the A words of LPMUL)
+LxModBits       mod_bits (LRANGE of m)
+LxModTop        mod_bits - 1 (LSET of 2^(mod_bits - 1))
+LxExpBits       exp_bits (LRANGE of e)
+LxExpTop        exp_bits - 1 (top of the cursor in bit mode)
+LxWindowTop     4(W - 1) (top of the cursor in window mode)
+==============  ====================================================
+
+The length registers of both contexts are loaded from the descriptor when the
+job is accepted: mod_bits, s = ceil(mod_bits/64), n = ceil(s/4), exp_bits, the
+window count W and the doubling count 64s - mod_bits + 1. W counts the
+mod_bits + 64 bits of the blinded exponent for MODEXP with PRIME set, and the
+exp_bits bits of e otherwise. The loop count sources LcWindows1 (W - 1),
+LcExpBits1 (exp_bits - 1), LcDoublings and LcModWords (s) read the context of
+the loop instruction, and LcLeft takes the running loop's remaining count, so
+that MODEXP_PUB's main loop takes over where its leading-zero loop left. Loop
+counts are 13 bits wide. The six squarings of R^2 and the 14 table products
+are written out in the ROM, which takes the same time as a counted loop
+because a loop end costs no cycle.
+
+The length check runs with the opcode check at admission. A long opcode skips
+the curve and slot checks, and a job with 256 <= mod_bits <= 4,096 and
+1 <= exp_bits <= mod_bits passes, so a refused job executes nothing.
+
+A long instruction is issued from the fetch stage when ``lzp_bn`` has room.
+It waits until no transfer or draw is outstanding, and a transfer or draw of
+a long job waits until ``lzp_bn`` is idle with no response outstanding, so a
+load is complete before its operand is read and a store reads finished
+words. A product (LMUL, LSQR, LMULW, LPMUL) is only issued to an idle unit.
+This costs a few cycles a product, because the products of a program depend
+on each other, and it bounds the work left at a stop to one product. LMODLD
+follows the same rule, so a context never changes under a product.
+
+Every long instruction answers once, in order. An instruction with fl set
+latches the flags of its response as a short unit's flags are latched, and a
+jump waits until the flags of every such instruction have arrived. The flags
+of ``lzp_bn`` sit in the bits that the conditions in the table below test.
+
+==============  ===============  =================  ================
+Condition       LRANGE           LCMP, LZERO        LBIT
+==============  ===============  =================  ================
+CdZero          bit 0 set        a = 0 (LZERO)      cursor bit set
+CdLess          bit k - 1 set    a < b (LCMP)
+CdEqual         no bit above k
+==============  ===============  =================  ================
+
+CdPrime is true for MODEXP with PRIME set, CdModexp for MODEXP and CdWide
+above 2,048 bits. The first product sets the quiet window, and the result
+store (DM_LSTORE) closes it. A long job ends, like any job, with the
+register-file scrub, which runs beside the scrub of bnmem. The next job is
+accepted when both have ended.
 
 Transfers and Blinding Word
 ---------------------------
@@ -611,7 +667,12 @@ interface specification in place of steps 8 and 9.
    specification.
 4. LMODLD of M into context 0, and ONE = 1.
 5. With PRIME set, the draw of r to RW, TMP = m - 1, EB = r*TMP by a plain
-   product and EB = EB + E.
+   product, TMP = e and EB = EB + TMP over n + 1 words. e is copied because
+   the word above E's own area is the first word of EB. Above 2,048 bits
+   (CdWide) M is loaded into a context of 32 words, r*TMP is formed as two
+   plain products, one of the high half of TMP into EB from its ninth word
+   on and one of the low half into the free regions 24 to 26, M is loaded
+   again at its full length, and the halves are added.
 6. T[0] = R mod m and RR = R^2 mod m (section Per-Job Constants).
 7. T[1] = b*RR, then T[w] = T[w-1]*T[1] for w = 2 to 15.
 8. LCUR on E, or EB with PRIME set, then X = T[w] for the top window.
@@ -622,7 +683,7 @@ interface specification in place of steps 8 and 9.
 
 MODEXP forms 5W + 17 Montgomery products, with 6 for R^2, 1 for T[1], 14 for
 the table, 5(W - 1) for the windows and 1 for the conversion, plus one plain
-product with PRIME set. MODEXP_PUB forms t + h + 6 products for an exponent
+product with PRIME set, or two above 2,048 bits. MODEXP_PUB forms t + h + 6 products for an exponent
 of bit length t with h set bits, and 8 for e = 0.
 
 Secret Tags
@@ -650,6 +711,18 @@ zero to one word of each bank a cycle for 256 cycles, clears the modulus
 buffer and the accumulators in one cycle, and clears every tag and written
 bit. The job is done within the 2,500 cycles that the interface
 specification allows, not counting the wait for AXI responses.
+
+The sequencer raises the flush of ``lzp_bn`` one cycle after the stop and
+holds it until the job ends. ``lzp_bn`` drops the head of its queue when the
+flush arrives in the cycle in which that head starts, and puts it back in the
+next cycle if the flush is still high, except for a product that the
+multiplier takes in that cycle. Because a product is only issued to an idle
+unit, it starts in the cycle after its issue, which the registered flush can
+never meet. The drain waits for ``lzp_bn`` to be idle, and the scrub of bnmem
+is requested with the register-file scrub for every job with a long opcode.
+An error of ``lzp_bn`` (a product operand that found its bank taken) stops the
+job with FAULT. The error holds until reset, so only its rising edge counts,
+and every later job runs as usual.
 
 Long-Integer Budgets
 --------------------

@@ -2053,9 +2053,9 @@ Both programs use the map in the table below.
      - Not used
      - r*(m - 1), then E = e + r*(m - 1), when PRIME is set
    * - 9 to 11
-     - TMP
+     -
      - Not used
-     - m - 1, when PRIME is set
+     - Not used
    * - 12 to 13
      - RR
      - R^2 mod m
@@ -2072,7 +2072,16 @@ Both programs use the map in the table below.
      - RW
      - Not used
      - r in word 0, when PRIME is set
-   * - 19 to 31
+   * - 19 to 23
+     -
+     - Not used
+     - Not used
+   * - 24 to 26
+     -
+     - Not used
+     - r times the low 2,048 bits of m - 1, when PRIME is set and mod_bits
+       is above 2,048
+   * - 27 to 31
      -
      - Not used
      - Not used
@@ -2080,6 +2089,11 @@ Both programs use the map in the table below.
      - T[w]
      - T[0] = R mod m and T[1] = b*R mod m, w = 0 and 1 only
      - T[w] = b^w * R mod m for w = 0 to 15
+   * - 60 to 62
+     - TMP
+     - Not used
+     - m - 1, then e with a zero word above it, when PRIME is set, before
+       T[14] and T[15] are formed
 
 Errors, Aborts and Resets
 -------------------------

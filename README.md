@@ -143,12 +143,16 @@ The three sequencer tests (`test-seq`, `test-seq-long` and `test-seq-rtl`)
 run their cases as parts, one process each, after one build, so that make
 runs them side by side. A part is run alone as `make test-seq-rtl.<part>`
 (for example `make test-seq-rtl.jitter`), and the parts are listed in
-`dv/unit/seq/unit.mk`.
+`dv/unit/seq/unit.mk`. `make test-seq-modexp` runs MODEXP_PUB and MODEXP on
+the sequencer with `lzp_bn` and the multiplier as RTL, and
+`make test-seq-modexp SEQ_MODEXP_ARGS=+large=1` runs MODEXP at 2,048 bits with
+PRIME and the 4,096-bit jobs in place of its other cases (outside CI).
 
 One unit test is run as `make test-<unit>` (for example `make test-alu`),
 and one top-level case as given in Lanzhou-PKA Top Testbench, section
 Running. The harnesses need OpenSSL's libcrypto (`libssl-dev`), and
-`.ci/run` installs it. `make test-bn` needs GMP (`libgmp-dev`) as well. The tools behind each target and their versions are
+`.ci/run` installs it. `make test-bn` and `make test-seq-modexp` need GMP
+(`libgmp-dev`) as well. The tools behind each target and their versions are
 listed in Tools of the Project, in `tools/`.
 
 ## 4. Measured results
@@ -202,10 +206,15 @@ listed failure does not fail CI. No top-level case is listed there now.
 
 | Item | Reason |
 |---|---|
-| The long-integer programs MODEXP_PUB and MODEXP are specified (Lanzhou-PKA Interface Specification, section Long-Integer Programs) and not built | their opcodes 0x09 and 0x0A complete with BAD_OPCODE and a cycle count of 0, as every opcode above 0x08 does today, and VERSION reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched there |
+| The long-integer programs MODEXP_PUB and MODEXP run in the sequencer, but the long transfers of `lzp_dma` and the blinding word of `lzp_rand` are not built | the sequencer admits 0x09 and 0x0A and runs their microcode, which `make test-seq-modexp` checks with the transfers and the blinding word modelled in its testbench. In `lzp_top` a long job reaches DM_LLOAD, which `lzp_dma` does not carry out yet. The top-level cases that expect BAD_OPCODE for opcode 0x09 (`tests_jobs.cpp`) and for random opcodes from 0x09 up (`tests_stress.cpp`) were not run on this change and are expected to fail until the transfers are built and the cases follow the new opcodes. VERSION still reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched in Lanzhou-PKA Interface Specification, section Long-Integer Programs |
+| The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts of the real transfers have not been measured |
+| `lzp_bn` drops the head of its queue when a flush arrives in the cycle in which that head starts | the head runs on, and a flush held into the next cycle puts it back, except for a product taken by the multiplier in that cycle. The sequencer holds the flush from the cycle after the stop and issues products and context loads only to an idle unit, which never meets that case (Lanzhou-PKA Architecture, section Stops and Scrub) |
+| The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
+| The equal-count rule for MODEXP is checked over 6 inputs at 512 bits for each PRIME setting, not over 200 | `make test-seq-modexp` also checks that a failed check takes the same time for two failing bases, and that MODEXP_PUB at 1,024 bits takes the same time for three bases and moduli |
+| A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
 | The long-integer unit `lzp_bn` is built alone and is not instantiated in `lzp_top` | `make test-bn` checks its streams, cursor, scrub and transfer port against GMP and its product feed against a testbench model of the multiplier's long-mode port, not against the multiplier. `make lint` and `make elab` take it as a second top |
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
-| A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits, and the blinding product r*(m - 1) at s = 64 returns 17 chunks. LPMUL is not exercised by `make test-bn` |
+| A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | The blinding word of `lzp_rand` has no write port into bnmem yet | the transfer port can carry it once `lzp_dma` and `lzp_rand` are changed |
 | Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
