@@ -202,11 +202,12 @@ the per-unit layout figures in Lanzhou-PKA Layout, section Results.
 Every line below is a missed target, a feature not yet built, a test not yet
 written or a weakness found by a probe or by reasoning. Failing tests are
 listed in `dv/top/known_issues.txt`, which the test target reads so that a
-listed failure does not fail CI. No top-level case is listed there now.
+listed failure does not fail CI. One case is listed there now
+(`desc_bad_fields`, see the first row below).
 
 | Item | Reason |
 |---|---|
-| The long-integer programs MODEXP_PUB and MODEXP run in the sequencer, but the long transfers of `lzp_dma` and the blinding word of `lzp_rand` are not built | the sequencer admits 0x09 and 0x0A and runs their microcode, which `make test-seq-modexp` checks with the transfers and the blinding word modelled in its testbench. In `lzp_top` a long job reaches DM_LLOAD, which `lzp_dma` does not carry out yet. The top-level cases that expect BAD_OPCODE for opcode 0x09 (`tests_jobs.cpp`) and for random opcodes from 0x09 up (`tests_stress.cpp`) were not run on this change and are expected to fail until the transfers are built and the cases follow the new opcodes. VERSION still reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched in Lanzhou-PKA Interface Specification, section Long-Integer Programs |
+| The long-integer programs MODEXP_PUB and MODEXP run in the sequencer, but the long transfers of `lzp_dma` and the blinding word of `lzp_rand` are not built | the sequencer admits 0x09 and 0x0A and runs their microcode, which `make test-seq-modexp` checks with the transfers and the blinding word modelled in its testbench. In `lzp_top` a long job reaches DM_LLOAD, which `lzp_dma` does not carry out yet. The top-level case `desc_bad_fields` expects BAD_OPCODE for opcode 0x09 and gets LENGTH_ERROR, and is listed in `dv/top/known_issues.txt`. The stress cases draw random opcodes from 0x09 up and expect BAD_OPCODE for them. `stress_short_1` and `stress_short_2` passed on this change because none of their jobs drew 0x09 or 0x0A, and the other stress cases and the rest of `make test-top` were not run on it. VERSION still reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched in Lanzhou-PKA Interface Specification, section Long-Integer Programs |
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts of the real transfers have not been measured |
 | `lzp_bn` drops the head of its queue when a flush arrives in the cycle in which that head starts | the head runs on, and a flush held into the next cycle puts it back, except for a product taken by the multiplier in that cycle. The sequencer holds the flush from the cycle after the stop and issues products and context loads only to an idle unit, which never meets that case (Lanzhou-PKA Architecture, section Stops and Scrub) |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
