@@ -11,7 +11,7 @@ TOP_HEADERS := $(wildcard $(TOP_DIR)/tb/*.h $(TOP_DIR)/model/*.h) sw/lzp_regs.h
 TOP_RTL     := $(RTL_FILES) $(TOP_DIR)/lzp_tb_top.sv
 TOP_KNOWN   := $(TOP_DIR)/known_issues.txt
 TOP_JOBS    ?= 4
-TOP_CFLAGS  := -CFLAGS "-I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/$(TOP_DIR)/tb -I$(CURDIR)/sw" -LDFLAGS "-lcrypto"
+TOP_CFLAGS  := -CFLAGS "-I$(CURDIR)/$(TOP_DIR) -I$(CURDIR)/$(TOP_DIR)/tb -I$(CURDIR)/sw" -LDFLAGS "-lcrypto -lgmp"
 
 # The fault injector's forces slow every case, so by default the fault cases
 # run from a second build that has it. TOP_FAULT_SEPARATE=0 puts it in the
@@ -110,3 +110,28 @@ test-const-full:
 	+@$(TOP_LOCKED_BUILD)
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) \
 	  $(if $(CONST_CASES),$(CONST_CASES),$$($(TOP_BIN) +list=const))
+
+# ---------------------------------------------------------------------------
+# Long-integer programs (interface specification, section 12)
+# ---------------------------------------------------------------------------
+
+# Kept out of TOP_TESTS, so that make test and CI do not change: a build
+# without the first long-integer stage refuses its opcodes with BAD_OPCODE,
+# and every case of the list fails on it. The target runs the long-int cases
+# as test-top-long runs its list, and then the constant-count pairs at
+# LONG_INT_CONST_JOBS jobs (2, the CI subset) in as many processes.
+# test-const-long-int runs the pairs at CONST_JOBS (200) in CONST_SLICES.
+LONG_INT_CONST_JOBS ?= 2
+
+.PHONY: test-top-long-int test-const-long-int
+
+test-top-long-int:
+	+@$(TOP_LOCKED_BUILD)
+	@status=0; \
+	TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-int $(TOP_KNOWN) $(TOP_OBJ) || status=1; \
+	$(CONST_RUN) $(LONG_INT_CONST_JOBS) $(LONG_INT_CONST_JOBS) $$($(TOP_BIN) +list=long-int-const) || status=1; \
+	exit $$status
+
+test-const-long-int:
+	+@$(TOP_LOCKED_BUILD)
+	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $$($(TOP_BIN) +list=long-int-const)

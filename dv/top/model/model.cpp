@@ -51,8 +51,9 @@ const char* status_name(int status) {
   static const char* names[] = {"OK",           "VERIFY_FAIL",  "DESC_ERROR",    "BUS_ERROR",
                                 "BAD_OPCODE",   "BAD_CURVE",    "KEY_ERROR",     "POINT_INVALID",
                                 "POINT_INFINITY", "FAULT",      "CURVE_ERROR",   "ENTROPY_ERROR",
-                                "ABORTED",      "KEY_ZEROIZED", "SCALAR_RANGE"};
-  if (status >= 0 && status < 15) return names[status];
+                                "ABORTED",      "KEY_ZEROIZED", "SCALAR_RANGE", "OPERAND_INVALID",
+                                "LENGTH_ERROR"};
+  if (status >= 0 && status < 17) return names[status];
   return "UNKNOWN";
 }
 
@@ -86,6 +87,8 @@ CompletionRecord CompletionRecord::decode(const uint8_t* bytes) {
 }
 
 uint64_t EntropyStream::word(uint64_t index) const {
+  for (const auto& forced : forced_)
+    if (forced.first == index) return forced.second;
   uint64_t z = seed_ + (index + 1) * 0x9E3779B97F4A7C15ull;
   z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
   z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
@@ -109,7 +112,7 @@ bool Model::reset_value(uint32_t address, uint32_t& value) const {
   value = 0;
   switch (address) {
     case 0x000: value = 0x4C5A504B; return true;
-    case 0x004: value = 0x00010000; return true;
+    case 0x004: value = long_path ? VersionLongValue : 0x00010000; return true;
     case 0x008: return true;
     case 0x00C: value = 0x00000001; return true;
     case 0x010: return true;
@@ -285,6 +288,8 @@ Bn Model::draw_scalar(const Curve& curve) {
 Expected Model::execute(int ring, const Descriptor& desc, const MemoryReader& read) {
   Expected expected;
   rings[ring].cons++;
+
+  if (long_path && (desc.opcode == OpModexpPub || desc.opcode == OpModexp)) return modexp(ring, desc, read);
 
   switch (desc.opcode) {
     case OpCurveLoad:

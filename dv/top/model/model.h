@@ -36,6 +36,9 @@ enum Opcode : uint8_t {
   OpVerify    = 0x06,
   OpPointMul  = 0x07,
   OpX25519    = 0x08,
+  // long-integer programs (section 12), in a build with the first stage
+  OpModexpPub = 0x09,
+  OpModexp    = 0x0A,
 };
 
 enum Status : uint8_t {
@@ -54,6 +57,9 @@ enum Status : uint8_t {
   StAborted       = 0x0C,
   StKeyZeroized   = 0x0D,
   StScalarRange   = 0x0E,
+  // long-integer status codes (section 12.3)
+  StOperandInvalid = 0x0F,
+  StLengthError    = 0x10,
 };
 
 const char* status_name(int status);
@@ -63,6 +69,10 @@ constexpr uint8_t FlagCofactor  = 1u << 0;
 constexpr uint8_t FlagInBig     = 1u << 1;
 constexpr uint8_t FlagOutBig    = 1u << 2;
 constexpr uint8_t FlagKeyInSlot = 1u << 3;
+constexpr uint8_t FlagPrime     = 1u << 4;  // long-integer opcodes only
+
+// VERSION of a build with the first long-integer stage (section 12)
+constexpr uint32_t VersionLongValue = 0x00010100;
 
 // secure key port responses
 enum SkeyStatus : uint8_t { SkeyOk = 0, SkeyRefused = 1, SkeyAborted = 2 };
@@ -106,9 +116,12 @@ class EntropyStream {
  public:
   explicit EntropyStream(uint64_t seed = 1) : seed_(seed) {}
   uint64_t word(uint64_t index) const;
+  // a chosen word at one index, set on the source's and the model's stream alike
+  void force(uint64_t index, uint64_t value) { forced_.emplace_back(index, value); }
 
  private:
   uint64_t seed_;
+  std::vector<std::pair<uint64_t, uint64_t>> forced_;
 };
 
 // =============================================================================
@@ -154,6 +167,11 @@ struct Expected {
   Point result;
   Bn key;  // secret the job draws (KEYGEN key, SIGN nonce)
   std::string note;
+  // long-integer jobs: jobs of one class must have one record count (section
+  // 12.11), and the blinding word the model took
+  std::string count_class;
+  bool blinded = false;
+  uint64_t blinding = 0;
 };
 
 using MemoryReader = std::function<std::vector<uint8_t>(uint64_t address, size_t length)>;
@@ -186,6 +204,13 @@ class Model {
   // RN_DRAW from entropy_used onwards, advancing it
   Bn draw_scalar(const Curve& curve);
 
+  // A build with the first long-integer stage (section 12). Off by default,
+  // as the present build refuses its opcodes with BAD_OPCODE.
+  bool long_path = false;
+  // the memory's response to a burst [begin, end), for the long programs'
+  // BUS_ERROR, which comes before their input checks
+  std::function<int(uint64_t begin, uint64_t end, bool write)> bus_response;
+
   uint16_t curve_perm = 0x0001;
   std::array<Slot, NumSlots> slots;
   std::array<CurveEntry, NumCurves> curves;
@@ -205,6 +230,7 @@ class Model {
   Expected point_mul(int ring, const Descriptor& desc, const MemoryReader& read);
   Expected ecdh(int ring, const Descriptor& desc, const MemoryReader& read);
   Expected validate(const Descriptor& desc, const MemoryReader& read);
+  Expected modexp(int ring, const Descriptor& desc, const MemoryReader& read);  // modexp.cpp
 };
 
 // Doorbell rule: PROD stays or moves forward and at most 2^SIZE descriptors

@@ -48,6 +48,7 @@ Bench::Bench(VerilatedContext* context_in, uint64_t seed)
       entropy(entropy_seed(seed), seed ^ 0x3333),
       skey(seed ^ 0x4444),
       model(entropy_seed(seed)) {
+  model.bus_response = [this](uint64_t begin, uint64_t end, bool write) { return memory.response_for(begin, end, write); };
   // Start with reset released and then drop it, so that the falling edge
   // applies the asynchronous reset to every flop before the first clock.
   dut->clk_i = 0;
@@ -422,7 +423,7 @@ void Bench::check_job(const PendingJob& job, JobResult& result) {
   bool executed = status != lzp::StDescError && status != lzp::StAborted;
   // the model predicts the count of a job that the admission checks refuse
   bool refused = status == lzp::StBadOpcode || status == lzp::StBadCurve || status == lzp::StCurveError ||
-                 status == lzp::StKeyError;
+                 status == lzp::StKeyError || status == lzp::StLengthError;
   bool predicted_count = refused && expected.cycles >= 0;
   if (predicted_count && record.cycles != expected.cycles)
     fail(where + ": record cycle count " + std::to_string(record.cycles) + ", expected " +
@@ -433,6 +434,23 @@ void Bench::check_job(const PendingJob& job, JobResult& result) {
 
   for (const auto& write : expected.status_known ? expected.writes : decltype(expected.writes)()) {
     auto seen = memory.read(write.first, write.second.size());
+    if (seen != write.second && write.second.size() > 160) {
+      // a long-integer result, told by its first differing byte
+      size_t first = 0, count = 0;
+      for (size_t i = 0; i < seen.size(); ++i)
+        if (seen[i] != write.second[i]) {
+          if (!count) first = i;
+          ++count;
+        }
+      size_t from = first >= 8 ? first - 8 : 0;
+      size_t to = std::min(seen.size(), first + 8);
+      std::vector<uint8_t> seen_part(seen.begin() + from, seen.begin() + to);
+      std::vector<uint8_t> expected_part(write.second.begin() + from, write.second.begin() + to);
+      fail(where + ": result of " + std::to_string(seen.size()) + " bytes at " + hex(write.first) + " differs in " +
+           std::to_string(count) + " bytes, first at byte " + std::to_string(first) + ": bytes " +
+           std::to_string(from) + " to " + std::to_string(to - 1) + " are " + bytes_hex(seen_part) + ", expected " +
+           bytes_hex(expected_part) + (expected.note.empty() ? "" : " [" + expected.note + "]"));
+    }
     if (seen != write.second)
       fail(where + ": result at " + hex(write.first) + " is " + bytes_hex(seen) + ", expected " +
            bytes_hex(write.second));

@@ -203,7 +203,8 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
       if (burst.length != 3 || burst.address % 64) defer("memory port: descriptor fetch not 4 aligned beats", where);
       if (count(reads_, 0)) defer("memory port: second descriptor fetch outstanding", where);
     } else if (burst.id == 1) {
-      if (burst.length > 5 || burst.address % 16) defer("memory port: operand load shape", where);
+      if (burst.length + 1 > static_cast<int>(max_job_beats) || burst.address % 16)
+        defer("memory port: operand load shape", where);
     } else {
       defer("memory port: read with an unused ID", where);
     }
@@ -213,7 +214,8 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
     return;
   }
   if (burst.id == 2) {
-    if (burst.length > 5) defer("memory port: result store longer than 6 beats", where);
+    if (burst.length + 1 > static_cast<int>(max_job_beats))
+      defer("memory port: result store longer than " + std::to_string(max_job_beats) + " beats", where);
   } else if (burst.id == 3) {
     if (burst.length != 0 || burst.address % 16) defer("memory port: completion record not one aligned beat", where);
     if (count(pending_aw_, 3) + count(responses_, 3) >= 1) defer("memory port: second completion write outstanding", where);
@@ -393,6 +395,8 @@ void AxiMemory::commit(uint64_t cycle) {
     write_log.push_back(WriteRecord{aw_sampled_.address, aw_sampled_.address, aw_sampled_.id, 0,
                                     cycle, 0, false});
     write_log.back().present_cycle = aw_present_cycle_;
+    write_log.back().aw_address = aw_sampled_.address;
+    write_log.back().aw_len = aw_sampled_.length;
     pending_aw_.push_back(aw_sampled_);
     writes_peak = std::max(writes_peak, pending_aw_.size() + responses_.size());
   }

@@ -137,6 +137,8 @@ struct WriteRecord {
   bool responded;
   uint64_t present_cycle = 0;  // first cycle AW was valid
   uint64_t due_cycle = 0;      // first cycle B can be offered, once every beat is in
+  uint64_t aw_address = 0;     // AWADDR and AWLEN as issued
+  int aw_len = 0;
 };
 
 // One W beat, from the first cycle it was valid to its handshake.
@@ -166,6 +168,8 @@ class AxiMemory {
   std::vector<uint8_t> read(uint64_t address, size_t length) const;
   void write(uint64_t address, const std::vector<uint8_t>& data);
   const std::map<uint64_t, uint8_t>& engine_bytes() const { return engine_bytes_; }
+  // the response the error ranges give a burst [begin, end)
+  int response_for(uint64_t begin, uint64_t end, bool is_write) const { return error_for(begin, end, is_write); }
 
   // settings
   uint32_t read_latency = 10;
@@ -177,6 +181,7 @@ class AxiMemory {
   bool reorder = false;         // responses of different IDs out of order
   bool interleave = false;      // read beats of different IDs interleaved
   bool strict_classes = true;   // AxID classes, shapes and outstanding limits
+  uint32_t max_job_beats = 6;   // longest operand load or result store, 33 for long-integer jobs
   std::vector<ErrorRange> errors;
   std::vector<std::pair<uint64_t, uint64_t>> allowed_writes;
   bool check_writes = false;
@@ -275,6 +280,7 @@ class EntropySource {
   void drive(Dut* dut, uint64_t cycle);
   void sample(Dut* dut, uint64_t cycle);
   void commit();
+  lzp::EntropyStream& stream() { return stream_; }
 
   uint32_t stall_chance = 0;            // percent of cycles with valid low
   bool stopped = false;                 // source withholds every word

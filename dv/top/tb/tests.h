@@ -14,8 +14,10 @@
 namespace tb {
 
 // default cases run in CI, long ones in test-top-long, fault cases in the
-// build with the fault injector, constant-count ones in the test-const targets
-enum class Group { Default, Long, Fault, FaultLong, Const };
+// build with the fault injector, constant-count ones in the test-const targets,
+// and the long-integer cases (section 12 of the interface specification) in
+// test-top-long-int, with their constant-count pairs
+enum class Group { Default, Long, Fault, FaultLong, Const, LongInt, LongIntConst };
 
 struct TestCase {
   std::function<void(Bench&)> body;
@@ -51,6 +53,11 @@ struct Register {
 #define LZP_LONG_TEST(name, seed) \
   static void test_##name(Bench& bench); \
   static Register register_##name(#name, seed, Group::Long, test_##name); \
+  static void test_##name(Bench& bench)
+
+#define LZP_LONG_INT_TEST(name, seed) \
+  static void test_##name(Bench& bench); \
+  static Register register_##name(#name, seed, Group::LongInt, test_##name); \
   static void test_##name(Bench& bench)
 
 }  // namespace tb
