@@ -281,6 +281,7 @@ class EntropySource {
   void sample(Dut* dut, uint64_t cycle);
   void commit();
   lzp::EntropyStream& stream() { return stream_; }
+  bool offering() const { return valid_; }
 
   uint32_t stall_chance = 0;            // percent of cycles with valid low
   bool stopped = false;                 // source withholds every word

@@ -432,12 +432,11 @@ void expect_stop(lzp::Expected& expected, uint8_t status) {
   expected.count_class.clear();
 }
 
-void force_next_entropy(Bench& bench, uint64_t value) {
-  if (bench.model.entropy_used != bench.entropy.consumed)
-    fail("harness: the model's entropy index " + std::to_string(bench.model.entropy_used) + " is not the source's " +
-         std::to_string(bench.entropy.consumed));
-  bench.entropy.stream().force(bench.entropy.consumed, value);
-  bench.model.entropy.force(bench.entropy.consumed, value);
+void force_entropy_word(Bench& bench, uint64_t index, uint64_t value) {
+  if (index < bench.entropy.consumed || (index == bench.entropy.consumed && bench.entropy.offering()))
+    fail("harness: entropy word " + std::to_string(index) + " forced after the source offered it");
+  bench.entropy.stream().force(index, value);
+  bench.model.entropy.force(index, value);
 }
 
 }  // namespace tb

@@ -106,8 +106,10 @@ void wait_into_products(Bench& bench, const LongSubmitted& job, uint64_t cycles,
 // no result, entropy words not predicted, no count class
 void expect_stop(lzp::Expected& expected, uint8_t status);
 
-// the next entropy word the engine takes, on the source and in the model
-void force_next_entropy(Bench& bench, uint64_t value);
+// The entropy word of one index, on the source and in the model. A word on
+// offer must stay as it is until taken, so a test forces its words before
+// the source offers them, as a rule at its start.
+void force_entropy_word(Bench& bench, uint64_t index, uint64_t value);
 
 // OpenSSL's b^E mod m
 Bn openssl_mod_exp(const Bn& b, const Bn& E, const Bn& m);

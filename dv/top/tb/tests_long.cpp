@@ -700,8 +700,11 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
   bool ready_seen = false;
   bench.monitor = [&] { ready_seen |= bench.dut->ent_ready_o != 0; };
 
+  // The source holds a word on offer until it is taken, also once stopped,
+  // so a job takes that word first and the source then offers none.
   bench.write(reg::EntTimeout, 500);
   bench.entropy.stopped = true;
+  run_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 taking the word on offer as the source stops"));
   uint64_t consumed = bench.entropy.consumed;
   LongSpec spec = probe_job(bench, prime, "MODEXP PRIME 256 with the entropy source stopped, ENT_TIMEOUT 500");
   long_watchdog(bench, 400000);
@@ -744,6 +747,7 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
 
   // an abort ends a waiting draw, and takes no word after its edge
   bench.entropy.stopped = true;
+  run_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 taking the word on offer as the source stops"));
   LongSubmitted aborted = submit_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 aborted in its draw"));
   bench.wait_until([&] { return bench.dut->ent_ready_o != 0; }, 100000, "the blinding draw");
   consumed = bench.entropy.consumed;
@@ -764,6 +768,10 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
 // product of two primes and on a random odd m: the result is b^(e + r(m-1))
 // mod m from the word taken (b^e for the prime), and one count for all.
 LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
+  // every job draws one word, so job 5k + w takes word 5k + w
+  const uint64_t words[] = {0, 1, 0x8000000000000000ull, ~0ull};
+  for (uint64_t k = 0; k < 3; ++k)
+    for (uint64_t w = 0; w < 4; ++w) force_entropy_word(bench, 5 * k + w, words[w]);
   long_boot(bench);
   const int bits = 512;
   Bn prime = random_prime(bench, bits);
@@ -783,7 +791,6 @@ LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
   bool differs = false;
   for (const auto& modulus : moduli)
     for (int word = 0; word < 5; ++word) {
-      const uint64_t words[] = {0, 1, 0x8000000000000000ull, ~0ull};
       Bn e = random_exponent(bench, bits, false);
       LongSpec spec = modexp_spec(OpModexp, FlagPrime | FlagOutBig, bits, bits,
                                   random_below(bench, *modulus.value, true), *modulus.value, e,
@@ -791,7 +798,6 @@ LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
                                       (word < 4 ? hex(words[word]) : std::string("random")));
       spec.m_prime = modulus.prime;
       spec.place = {Place::at(9), Place::at(4), Place::at(12), Place::at(2)};
-      if (word < 4) force_next_entropy(bench, words[word]);
       JobResult result = run_rule(bench, 0, spec, lzp::StOk);
       if (word < 4 && result.expected.blinding != words[word]) fail("harness: the forced word was not the model's r");
       if (!modulus.prime && result.expected.blinding != 0 &&
@@ -809,6 +815,9 @@ LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
 // ones included) has one count, with or without PRIME and for any r;
 // MODEXP_PUB has one count for exponents of one bit length and weight.
 LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
+  // the PRIME jobs take words 0 to 2, after six jobs without a draw
+  force_entropy_word(bench, 1, 0);
+  force_entropy_word(bench, 2, ~0ull);
   long_boot(bench);
   const int bits = 512;
   std::array<Place, 4> place = {Place::at(8), Place::at(3), Place::at(14), Place::at(0)};
@@ -833,8 +842,6 @@ LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
            " cycles at the ports for different values");
   for (int i = 0; i < 3; ++i) {
     Bn prime = random_prime(bench, bits);
-    if (i == 1) force_next_entropy(bench, 0);
-    if (i == 2) force_next_entropy(bench, ~0ull);
     job(OpModexp, FlagPrime, random_below(bench, prime, true), prime, random_exponent(bench, bits, i == 0), bits,
         "MODEXP PRIME 512/512 value set " + std::to_string(i), true);
   }
