@@ -861,6 +861,72 @@ ring's job is caught only through that job's results and the port scans.
 CURVE_LOAD that passes, X25519, bus errors and halts are left out of the
 scenario.
 
+Long-Integer Programs
+=====================
+
+The cases below test MODEXP_PUB and MODEXP (Lanzhou-PKA Interface
+Specification, section Long-Integer Programs) ahead of their RTL, and run in
+``make test-top-long-int``, not in ``make test`` or CI. The present build
+refuses both opcodes with BAD_OPCODE, and every case but
+``modexp_model_selfcheck`` fails on it at its first long-integer job. The
+model of ``dv/top/model/modexp.cpp`` predicts each job with GMP, and each
+result is checked again with OpenSSL's ``BN_mod_exp``. Every job is also
+checked for its load and store bursts and strobes, a count of at least the
+256 cycles of the scrub, and one record count for the jobs of one class of
+the specification's cycle rules. The stimulus and expected values of each
+case are given in Lanzhou-PKA Top Testbench, section Long-Integer Cases,
+with the questions on the specification that the cases raise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``modexp_pub_<bits>``, ``modexp_<bits>`` for 256, 1,024, 2,048,
+       3,072 and 4,096 bits, ``modexp_4096_exp_full``
+     - Both programs at each length against ``BN_mod_exp``, PRIME clear and
+       set, both byte orders, odd offsets and operands and results across
+       4 KiB.
+   * - ``modexp_header_version``
+     - The software header against the specification, the reserved and
+       unused opcodes (BAD_OPCODE, count 0, no load) and VERSION 0x00010100.
+   * - ``modexp_length_error``, ``modexp_operand_invalid``,
+       ``modexp_check_order``
+     - LENGTH_ERROR without a load or draw, OPERAND_INVALID for each input
+       check, and the order of checks 1 to 6, by status and by the count of
+       the first failed check.
+   * - ``modexp_corner_values``, ``modexp_length_edges``
+     - b = 0, 1, m - 1, e = 0 and 1 (0^0 = 1), and mod_bits on and off the
+       byte and word edges.
+   * - ``modexp_bus_error_loads``, ``modexp_bus_error_store``
+     - SLVERR and DECERR on each load and the store, whole or on one half of
+       a split burst, and the job after.
+   * - ``modexp_abort_product``, ``modexp_ring_reset_product``,
+       ``modexp_rst_ni_product``, ``modexp_halt_product``
+     - An abort, a ring reset, ``rst_ni`` and a halt during the products of
+       a long job: status and record (ABORTED within 2,500 cycles, or none),
+       no store, and the count of the job after.
+   * - ``modexp_entropy``, ``modexp_blinding_words``
+     - The blinding word: ENTROPY_ERROR, no draw where none is due, a late
+       word, an abort during the draw, and r = 0, 1, 2^63, 2^64 - 1 on prime
+       and composite moduli.
+   * - ``modexp_count_rule``, ``modexp_ignored_fields``,
+       ``modexp_prefetch_window``
+     - One count for any values of one length pair, the ignored descriptor
+       fields and flags, a zeroization during a job, and the prefetch in the
+       quiet window.
+   * - ``modexp_then_point_mul``
+     - sect163k1 POINT_MUL after long jobs with its record and port counts
+       unchanged and at most 3,453 cycles.
+   * - ``modexp_model_selfcheck``
+     - The model against OpenSSL and the rules, and the checks on made-up
+       traffic with ten planted faults. Passes without the RTL.
+   * - ``const_modexp_2048``, ``const_modexp_2048_prime``
+     - MODEXP at 2,048 bits, PRIME clear and set, 200 jobs by default in
+       ``make test-const-long-int`` and 2 in ``make test-top-long-int``:
+       one record count and one port count.
+
 Model Checks
 ============
 

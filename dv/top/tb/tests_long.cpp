@@ -737,7 +737,9 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
   // ENT_TIMEOUT = 0 waits without limit
   bench.write(reg::EntTimeout, 0);
   long_watchdog(bench, 400000);
-  LongSubmitted waiting = submit_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256, ENT_TIMEOUT 0, word after 20,000 cycles"));
+  LongSubmitted waiting =
+      submit_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256, ENT_TIMEOUT 0, word after 20,000 cycles"));
+  bench.pending.back().expected.count_class.clear();  // the count rule holds for words offered without wait
   bench.step(20000);
   if (!bench.dut->ent_ready_o) fail("the blinding draw is not waiting after 20,000 cycles with the source stopped");
   if ((bench.read(reg::ring(0, reg::CplProd)) & 0xFFFF) != bench.model.rings[0].cpl_prod)
