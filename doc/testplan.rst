@@ -916,6 +916,10 @@ with the questions on the specification that the cases raise.
      - One count for any values of one length pair, the ignored descriptor
        fields and flags, a zeroization during a job, and the prefetch in the
        quiet window.
+   * - ``modexp_backpressure``
+     - Both programs under random ready and valid, reordered and interleaved
+       responses and entropy stalls, with 33-beat bursts and bursts split at
+       4 KiB.
    * - ``modexp_then_point_mul``
      - sect163k1 POINT_MUL after long jobs with its record and port counts
        unchanged and at most 3,453 cycles.

@@ -976,6 +976,42 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
   }
 }
 
+// Random ready and valid on every memory channel, reordered and interleaved
+// responses, slow register accesses and a stalling entropy source, with long
+// bursts across 4 KiB. Counts vary with the stalls, so no count class.
+LZP_LONG_INT_TEST(modexp_backpressure, 3020) {
+  long_boot(bench);
+  bench.memory.ready_chance = 55;
+  bench.memory.valid_chance = 60;
+  bench.memory.reorder = true;
+  bench.memory.interleave = true;
+  bench.axil.max_delay = 4;
+  bench.axil.ready_chance = 60;
+  bench.entropy.stall_chance = 40;
+  Bn m = random_modulus(bench, 1024);
+  Bn prime = random_prime(bench, 512);
+  LongSpec specs[] = {
+      modexp_spec(OpModexpPub, BothBig, 1024, 17, random_below(bench, m, false), m, word(65537),
+                  "MODEXP_PUB 1024/17 BE under backpressure, b, m and out across 4 KiB"),
+      modexp_spec(OpModexp, FlagPrime | FlagOutBig, 512, 512, random_below(bench, prime, true), prime,
+                  random_exponent(bench, 512, true), "MODEXP PRIME 512 under backpressure, e across 4 KiB"),
+      modexp_spec(OpModexp, FlagInBig, 4096, 16, random_below(bench, minus(power_of_two(4096), 1), false),
+                  minus(power_of_two(4096), 1), random_exponent(bench, 16, true),
+                  "MODEXP 4096/16, m = 2^4096 - 1, 33-beat loads under backpressure"),
+  };
+  specs[0].place = {Place::across_page(100), Place::across_page(7), Place::at(9), Place::across_page(120)};
+  specs[1].m_prime = true;
+  specs[1].place = {Place::at(13), Place::at(2), Place::across_page(33), Place::at(1)};
+  specs[2].place = {Place::at(15), Place::at(15), Place::at(15), Place::at(15)};
+  for (const auto& spec : specs) {
+    uint64_t limit = 3 * long_wait_limit(spec);
+    long_watchdog(bench, limit);
+    LongSubmitted job = submit_long(bench, 0, spec);
+    bench.pending.back().expected.count_class.clear();
+    check_long(bench, job, bench.wait_job(0, limit));
+  }
+}
+
 // =============================================================================
 // An elliptic-curve job after a long job
 // =============================================================================
