@@ -110,3 +110,12 @@ test-const-full:
 	+@$(TOP_LOCKED_BUILD)
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) \
 	  $(if $(CONST_CASES),$(CONST_CASES),$$($(TOP_BIN) +list=const))
+
+# the four P-521 pairs at 200 jobs, outside CI (about 14 CPU hours)
+CONST_P521    := const_secp521r1_sign const_secp521r1_ecdh const_secp521r1_pmul const_secp521r1_keygen
+
+.PHONY: test-const-p521
+
+test-const-p521:
+	+@$(TOP_LOCKED_BUILD)
+	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_P521)

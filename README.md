@@ -129,6 +129,7 @@ The make targets are listed in the table below.
 | `make mutants-ci` | the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run |
 | `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long` and the default top-level cases under Verilator, and the testbench's cover points |
 | `make test-const-full` | every curve and secret-scalar program at 200 jobs (outside CI) |
+| `make test-const-p521` | the four P-521 pairs of `make test-const-full` alone, 200 jobs each in 8 processes (outside CI) |
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout of every unit at both corners, equivalence of each routed netlist and the figures of every unit (outside CI, Lanzhou-PKA Layout) |
 | `make gate` | the synthesized top through reset from unknown state, and one top-level case on it, after `make synth` if its netlist is missing (outside CI) |
