@@ -3,16 +3,14 @@
 # =============================================================================
 
 PNR_UNITS      := rf keystore curvetab host dma seq alu rand inv gfpmul gf2mul
-PNR_WRAPPERS   := $(wildcard pnr/wrap/*.sv)
-PNR_RTL_FILES   = $(RTL_FILES) $(PNR_WRAPPERS)
-
-# Units past 40,000 cells are laid out at a reduced size, through a wrapper
-# top in pnr/wrap that sets the unit's own configuration.
-PNR_TOP_gf2mul := lzp_pnr_gf2mul
-PNR_TOP_gfpmul := lzp_pnr_gfpmul
-PNR_TOP_inv    := lzp_pnr_inv
+PNR_RTL_FILES   = $(RTL_FILES)
 
 pnr_top = $(if $(PNR_TOP_$(1)),$(PNR_TOP_$(1)),lzp_$(1))
+
+# The whole block is laid out flat, with its RAM macros placed, and taken
+# on to the merged GDS. Its proof gets a longer budget than a unit's.
+PNR_GOALS_top     := 6_final.gds
+PNR_EQ_BUDGET_top := 5400
 
 # every unit, then the figures of all of them
 pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
@@ -21,4 +19,11 @@ pnr: $(addprefix pnr-unit-,$(PNR_UNITS))
 pnr-report:
 	python3 pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
 
-.PHONY: pnr pnr-report
+# the whole block, beside the units
+pnr-top: pnr-unit-top
+	$(MAKE) pnr-report-top
+
+pnr-report-top:
+	python3 pnr/report.py --gds $(BUILD)/pnr top
+
+.PHONY: pnr pnr-report pnr-top pnr-report-top

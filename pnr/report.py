@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : figures of every laid-out unit
+# report.py : figures of every laid-out unit and of the top
 # =============================================================================
 
 import re
@@ -9,6 +9,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+EMPTY_CELL = re.compile(r"\[WARNING\] LEF Cell '([^']+)' ignored")
 
 
 class Missing(Exception):
@@ -41,7 +42,7 @@ def signoff_figures(text, path):
             figures[(words[0], words[1])] = float(words[2])
         else:
             raise Missing(f"{path}: unparsed line '{line}'")
-    wanted = ["cells", "area", "unrouted"]
+    wanted = ["cells", "macros", "area", "die_width", "die_height", "die_area", "utilization", "unrouted"]
     wanted += [(f"{c}_{k}", corner) for corner in CORNERS for c in CHECKS for k in ("wns", "tns", "worst")]
     for key in wanted:
         if key not in figures:
@@ -56,8 +57,22 @@ def router_violations(log, path):
     return int(counts[-1])
 
 
-def unit_row(build, unit):
+# The merge leaves a macro empty only where its name matches GDS_ALLOW_EMPTY,
+# and ends with an error on any other empty or orphan cell.
+def merged_gds(results, logs):
+    gds = results / "6_final.gds"
+    if not gds.is_file() or gds.stat().st_size == 0:
+        raise Missing(f"{gds} is missing or empty")
+    log_path = logs / "6_1_merge.log"
+    log = read(log_path)
+    if "[ERROR]" in log or "No orphan cells" not in log:
+        raise Missing(f"{log_path}: the merge reports an error")
+    return gds.stat().st_size, sorted(set(EMPTY_CELL.findall(log)))
+
+
+def unit_row(build, unit, with_gds):
     base = build / unit / "flow"
+    results = base / "results" / "asap7" / unit / "base"
     reports = base / "reports" / "asap7" / unit / "base"
     logs = base / "logs" / "asap7" / unit / "base"
 
@@ -81,12 +96,16 @@ def unit_row(build, unit):
     row = {
         "unit": unit,
         "cells": int(figures["cells"]),
+        "macros": int(figures["macros"]),
         "area": figures["area"],
+        "die": (figures["die_width"], figures["die_height"]),
+        "utilization": figures["utilization"],
         "drc": drc,
         "unrouted": int(figures["unrouted"]),
         "eq": equivalence,
         "minutes": seconds / 60,
         "eq seconds": eq_seconds,
+        "gds": merged_gds(results, logs) if with_gds else None,
     }
     for corner in CORNERS:
         for check in CHECKS:
@@ -101,9 +120,13 @@ def passes(row):
 
 
 def main():
-    build = Path(sys.argv[1])
-    units = sys.argv[2:]
-    header = f"{'unit':<10}{'cells':>8}{'area um2':>10}"
+    arguments = sys.argv[1:]
+    with_gds = "--gds" in arguments
+    arguments = [word for word in arguments if word != "--gds"]
+    build = Path(arguments[0])
+    units = arguments[1:]
+
+    header = f"{'unit':<10}{'cells':>8}{'macros':>7}{'area um2':>10}{'die um':>16}{'util %':>7}"
     for corner in CORNERS:
         for check in CHECKS:
             header += f"{check + ' ' + corner + ' worst/tns':>22}"
@@ -113,12 +136,13 @@ def main():
     failed = 0
     for unit in units:
         try:
-            row = unit_row(build, unit)
+            row = unit_row(build, unit, with_gds)
         except Missing as error:
             print(f"{unit:<10}missing: {error}")
             failed += 1
             continue
-        line = f"{unit:<10}{row['cells']:>8}{row['area']:>10.0f}"
+        die = f"{row['die'][0]:.1f} x {row['die'][1]:.1f}"
+        line = f"{unit:<10}{row['cells']:>8}{row['macros']:>7}{row['area']:>10.0f}{die:>16}{row['utilization']:>7.1f}"
         for corner in CORNERS:
             for check in CHECKS:
                 wns, tns, worst = row[f"{check} {corner}"]
@@ -128,9 +152,12 @@ def main():
         if not passes(row):
             failed += 1
         print(line)
+        if row["gds"] is not None:
+            size, empty = row["gds"]
+            print(f"{'':<10}merged GDS {size / 2**20:.1f} MiB, empty macros: {' '.join(empty) or 'none'}")
 
     print("pass x: the reference's unknown values were taken as don't-care in the proof")
-    print(f"pnr: {len(units) - failed} of {len(units)} units pass")
+    print(f"pnr: {len(units) - failed} of {len(units)} layouts pass")
     return 1 if failed else 0
 
 

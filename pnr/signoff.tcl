@@ -5,21 +5,36 @@
 set signoff_path [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set signoff_out  [open $signoff_path w]
 
-# cells and area
+# cells, macros and area
 set block       [ord::get_db_block]
 set logic_cells 0
+set macros      0
 set logic_area  0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [string match TAPCELL* [$master getName]]} {
     continue
   }
+  if {[$master isBlock]} {
+    incr macros
+  }
   incr logic_cells
   set logic_area [expr {$logic_area + [ord::dbu_to_microns [$master getWidth]] \
                                     * [ord::dbu_to_microns [$master getHeight]]}]
 }
 puts $signoff_out [format "cells %d" $logic_cells]
+puts $signoff_out [format "macros %d" $macros]
 puts $signoff_out [format "area %.1f" $logic_area]
+
+# die, core and utilization
+set die_box   [$block getDieArea]
+set core_box  [$block getCoreArea]
+set die_area  [expr {[ord::dbu_to_microns [$die_box dx]] * [ord::dbu_to_microns [$die_box dy]]}]
+set core_area [expr {[ord::dbu_to_microns [$core_box dx]] * [ord::dbu_to_microns [$core_box dy]]}]
+puts $signoff_out [format "die_width %.2f" [ord::dbu_to_microns [$die_box dx]]]
+puts $signoff_out [format "die_height %.2f" [ord::dbu_to_microns [$die_box dy]]]
+puts $signoff_out [format "die_area %.1f" $die_area]
+puts $signoff_out [format "utilization %.1f" [expr {100.0 * $logic_area / $core_area}]]
 
 # setup and hold slack at each corner, summed over failing endpoints
 foreach corner $::env(CORNERS) {
