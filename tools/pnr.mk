@@ -35,7 +35,7 @@ pnr-flow-%: pnr-synth-%
 	  PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(PNR_BUILD)/$*/syn/netlist.v \
 	  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-	  $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/6_final.sdc \
+	  $(PNR_RESULTS)/6_final.v $(PNR_RESULTS)/6_final.sdc $(addprefix $(PNR_RESULTS)/,$(PNR_GOALS_$*)) \
 	  > $(PNR_BUILD)/$*/flow/flow.log 2>&1 \
 	  || { tail -30 $(PNR_BUILD)/$*/flow/flow.log; exit 1; }
 
@@ -65,7 +65,8 @@ pnr-eq-%:
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eq.log'"; \
-	  echo "budget_wall_s: 1800"; } > $(PNR_BUILD)/$*/eq/job.yaml
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "budget_wall_s: $(or $(PNR_EQ_BUDGET_$*),1800)"; } > $(PNR_BUILD)/$*/eq/job.yaml
 	cd $(PNR_BUILD)/$*/eq && /usr/bin/time -f '%e' -o seconds $(EQCHECK) --config job.yaml \
 	  > run.log 2>&1; rc=$$?; echo $$rc > $(PNR_BUILD)/$*/eq/exit; tail -5 $(PNR_BUILD)/$*/eq/run.log; \
 	  exit $$rc
