@@ -217,7 +217,8 @@ co-Z part runs L - 67 = bits(n) - 3 steps, so j stays below
 therefore falls in the last 67 steps, which the complete XZ ladder runs, and
 no step needs a data-dependent correction. The paper's own completion, which
 avoids the neutral point by extra conditional swaps in the late steps, is not
-built.
+built. ``make test-coz-ladder`` checks this argument over every scalar of
+small prime-order curves.
 
 At the hand-over the line through the three points gives
 12 X_G = m^2 - 4(X_E + X_O) in the ladder's scale, so each point has
@@ -518,5 +519,5 @@ P-521      394,691     390,134     389,877     550,000
 
 At nine words the co-Z step is bound by the multiplier's occupancy, 11
 products of 54 cycles, against 20 products for an XZ step. P-256 VERIFY
-takes 48,951 cycles at the ports against a target of 90,000
+takes 48,942 cycles at the ports against a target of 90,000
 (``cycles_ecdsa_secp256r1``).

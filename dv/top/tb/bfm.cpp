@@ -207,7 +207,9 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
     } else {
       defer("memory port: read with an unused ID", where);
     }
-    if (count(reads_, -1) >= 8) defer("memory port: more than 8 reads outstanding", where);
+    // a read that ends in this cycle no longer counts
+    bool read_ends = r_fire_ && read_current_ >= 0 && reads_[read_current_].beat == reads_[read_current_].length;
+    if (count(reads_, -1) - (read_ends ? 1 : 0) >= 8) defer("memory port: more than 8 reads outstanding", where);
     return;
   }
   if (burst.id == 2) {
@@ -218,7 +220,8 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
   } else {
     defer("memory port: write with an unused ID", where);
   }
-  if (count(pending_aw_, -1) + count(responses_, -1) >= 8) defer("memory port: more than 8 writes outstanding", where);
+  if (count(pending_aw_, -1) + count(responses_, -1) - (b_fire_ ? 1 : 0) >= 4)
+    defer("memory port: more than 4 writes outstanding", where);
 }
 
 int AxiMemory::pick(std::deque<Burst>& queue, uint64_t cycle) {
@@ -391,6 +394,7 @@ void AxiMemory::commit(uint64_t cycle) {
                                     cycle, 0, false});
     write_log.back().present_cycle = aw_present_cycle_;
     pending_aw_.push_back(aw_sampled_);
+    writes_peak = std::max(writes_peak, pending_aw_.size() + responses_.size());
   }
   if (w_fire_) {
     pending_w_data_.push_back(w_data_);
@@ -412,6 +416,7 @@ void AxiMemory::commit(uint64_t cycle) {
     ar_sampled_.due = cycle + read_latency;
     read_log.push_back(ReadRecord{ar_sampled_.address, end, ar_sampled_.id, cycle});
     reads_.push_back(ar_sampled_);
+    reads_peak = std::max(reads_peak, reads_.size());
   }
   if (r_fire_) {
     Burst& burst = reads_[read_current_];
