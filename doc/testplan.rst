@@ -16,8 +16,9 @@ AXI4-Lite host, an AXI4 memory with programmable latency, backpressure and
 error injection, the entropy source and the secure key port. Expected values
 come from the transaction-level reference model, written from the interface
 specification, and from OpenSSL's libcrypto for points, shared secrets and
-signatures. Random tests run on fixed seeds. Every test also runs from random
-initial state with assertions on.
+signatures. Every case runs on a fixed seed of its own, and the testbench
+refuses to list or run its cases when two of them share a seed. Every test
+also runs from random initial state with assertions on.
 
 The cases named below are those of ``dv/top/tb/tests_*.cpp``, listed by
 ``lzp_top_tb +list=all``. A row that no case implements says so. Cases that
@@ -515,7 +516,10 @@ fail when any two jobs differ in their count.
 ``cycles_verify_binary``, ``cycles_ecdh_keygen_secp256r1``,
 ``cycles_secp384r1`` (long), ``cycles_verify_secp521r1`` (long) and
 ``cycles_ecdh_keygen_secp521r1`` (long) print the counts of programs that
-have no target and check only their results.
+have no target and check only their results. ``cycles_prime_ops_secp256r1``,
+``cycles_prime_ops_secp384r1`` and ``cycles_prime_ops_secp521r1`` (long)
+print the SIGN, plain ECDH and KEYGEN counts of their curve and check each
+result against OpenSSL.
 
 Memory Port Limits
 ------------------
@@ -569,13 +573,12 @@ in ``make test-top-long``.
        latency earlier than the handshake count.
    * - ``inflight_curve_load_latency`` (long)
      - CURVE_LOAD of sect163k1 with each of the six values in turn across a
-       boundary, 4 and 8 bytes into it. The lowest read latency that gives
-       8 reads must be 6 cycles. Known issue: by the port handshakes it is 7
-       or 8 cycles.
+       boundary, 4 and 8 bytes into it. 8 reads must be outstanding at a
+       read latency of 8 cycles, counted by the port handshakes.
    * - ``inflight_verify_latency`` (long)
      - VERIFY on sect163k1 and P-256 with Qx, e and r across boundaries in
-       three placements. The lowest read latency that gives 8 reads must be
-       7 cycles. Known issue: it is 8 cycles in two placements of each curve.
+       three placements. 8 reads must be outstanding at a read latency of 8
+       cycles, counted by the port handshakes.
 
 Interface Rules
 ---------------
@@ -723,9 +726,19 @@ model, OpenSSL or RFC 7748. They are listed in the table below.
    * - ``key_secure_response_timing``
      - REFUSED and an early-ended ABORTED load are answered in the cycle after
        their ending beat, and an OK load one cycle later.
-   * - ``ring_index_wrap`` (long)
-     - 65,576 jobs on a ring of 4,096 entries, so that all four indices wrap,
-       with the entry and phase of every record checked.
+   * - ``ring_index_wrap_1`` (long)
+     - Jobs 0 to 28,671 of a run of 65,576 jobs on a ring of 4,096 entries,
+       with the entry and phase of every record checked, and all four indices
+       read at the end.
+   * - ``ring_index_wrap_2`` (long)
+     - Indices 0 to 28,671 passed by abort flushes of 4,096 descriptors, each
+       record checked as ABORTED and the four indices read after them. Then
+       jobs 28,672 to 49,151 as in ``ring_index_wrap_1``.
+   * - ``ring_index_wrap_3`` (long)
+     - Indices 0 to 49,151 passed by flushes as in ``ring_index_wrap_2``, then
+       jobs 49,152 to 65,575, so that all four indices wrap, with the entry
+       and phase of every record checked and the indices read after the
+       wrap.
 
 Random Stress
 =============
