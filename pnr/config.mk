@@ -38,6 +38,14 @@ export CORE_UTILIZATION    = 18
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The whole block carries the operand buses between the register file and
+# the datapath units. At 45 % and a density of 0.60 its global route was
+# left short of tracks, so the top gets a larger die and a sparser placement.
+ifeq ($(PNR_UNIT),top)
+export CORE_UTILIZATION    = 30
+export PLACE_DENSITY       = 0.45
+endif
+
 # repair
 export HOLD_SLACK_MARGIN   = 10
 export SETUP_SLACK_MARGIN  = 0
