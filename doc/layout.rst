@@ -11,67 +11,67 @@ Lanzhou-PKA Layout
 Flow
 ====
 
-The design is laid out unit by unit. Each unit instantiated in ``lzp_top`` is
-synthesized on its own, then placed and routed under the stock
-OpenROAD-flow-scripts for ASAP7 with the synthesized netlist in place of the
-flow's own synthesis. Every unit is built from one config (``pnr/config.mk``)
-and one set of constraints (``pnr/lzp_pnr.sdc``, which sources
-``syn/lzp.sdc``), with the unit's top module given by a make variable. The
-whole design is about 513,000 cells, far more than the flow takes here in one
-piece, so a unit that synthesizes to more than 40,000 cells is laid out at a
-reduced width through a wrapper top in ``pnr/wrap``.
+The design is laid out in two ways. Each unit instantiated in ``lzp_top`` is
+synthesized on its own and laid out at full size, and ``lzp_top`` is
+synthesized and laid out flat as one block with its 32 RAM macros. Every run
+places and routes under the stock OpenROAD-flow-scripts for ASAP7, with the
+synthesized netlist in place of the flow's own synthesis. Units and top are
+built from one config (``pnr/config.mk``) and one set of constraints
+(``pnr/lzp_pnr.sdc``, which sources ``syn/lzp.sdc``), with the top module
+given by a make variable.
 
 The make targets are listed in the table below. The tools behind them are
 named in Tools of the Project.
 
-======================  ======================================================
-Target                  Steps
-======================  ======================================================
-``make pnr``            for every unit: synthesis, layout to the routed
-                        netlist, equivalence proof, then ``pnr/report.py``
-``make pnr-unit-U``     the same for one unit ``U`` (``rf``, ``keystore`` ..)
-``make pnr-report``     the figures of every unit from the flow's reports,
-                        and a missing report or figure fails the target
-``make gate-reset``     the synthesized ``lzp_top`` from unknown state through
-                        reset, four-state simulation
-``make gate-top``       one top-level case on the synthesized ``lzp_top``
-======================  ======================================================
+========================  ======================================================
+Target                    Steps
+========================  ======================================================
+``make pnr``              for every unit: synthesis, layout to the routed
+                          netlist, equivalence proof, then ``pnr/report.py``
+``make pnr-unit-U``       the same for one unit ``U`` (``rf``, ``keystore`` ..)
+``make pnr-report``       the figures of every unit from the flow's reports,
+                          and a missing report or figure fails the target
+``make pnr-top``          the same for ``lzp_top``, on to fill and the merged
+                          GDS, then ``make pnr-report-top``
+``make pnr-report-top``   the figures of the top and the merged GDS
+``make gate-reset``       the synthesized ``lzp_top`` from unknown state through
+                          reset, four-state simulation
+``make gate-top``         one top-level case on the synthesized ``lzp_top``
+========================  ======================================================
 
-Each layout run takes four cores (``PNR_CORES``), and ``make -j2 pnr`` lays
-out two units at a time. Every run lives under ``build/pnr/U`` (``syn``,
-``flow`` and ``eq``) and ``build/gate``. The flow stops at the routed netlist
-and its final timing report, so no GDS is merged and no static IR drop
+A run takes ``PNR_CORES`` cores (4 by default), and ``make -j2 pnr
+PNR_CORES=2`` lays out two units at a time. Every run lives under
+``build/pnr/U`` (``syn``, ``flow`` and ``eq``, with ``U`` = ``top`` for the
+whole block) and ``build/gate``. A unit's run stops at the routed netlist
+and its final timing report. The top's run goes on to the merged GDS
+(``6_final.gds``), in which the three macro types stay empty because the
+platform has no GDS for them (``GDS_ALLOW_EMPTY``). No static IR drop
 analysis is run.
 
 Units and Sizes
 ===============
 
-The units and the sizes at which they are laid out are given in the table
-below. Cell counts are those of the synthesis step of ``make pnr`` at the
-slow corner, and the full counts of the three reduced units those of
-``make synth-unit`` at full size. A reduced unit changes only fields of its
-``lzp_cfg_t``, so its ports keep their full width.
+Every unit is laid out at full size (``OperandWidth`` 576,
+``Gf2ChunkWidth`` 192). The units are given in the table below, with the
+cell count of the synthesis step of ``make pnr-unit-U`` (``make pnr-top``
+for the top) at the slow corner.
 
-============  ==================  ==========  ===========  =====================================
-Unit          Top                 Full cells  Laid out     Size laid out
-============  ==================  ==========  ===========  =====================================
-host          ``lzp_host``        37,352      37,352       full
-dma           ``lzp_dma``         27,648      27,648       full
-keystore      ``lzp_keystore``    9,654       9,654        full, three ``fakeram7_64x256``
-curvetab      ``lzp_curvetab``    20,798      20,798       full, three ``fakeram7_256x256``
-seq           ``lzp_seq``         25,829      25,829       full
-rf            ``lzp_rf``          3,801       3,801        full, 26 ``fakeregfile_32x46``
-alu           ``lzp_alu``         34,440      34,440       full
-rand          ``lzp_rand``        13,012      13,012       full
-inv           ``lzp_pnr_inv``     55,013      34,831       ``OperandWidth`` 384 (full 576)
-gfpmul        ``lzp_pnr_gfpmul``  109,908     27,874       ``OperandWidth`` 64 (full 576)
-gf2mul        ``lzp_pnr_gf2mul``  189,219     32,392       ``OperandWidth`` 128,
-                                                           ``Gf2ChunkWidth`` 64 (full 576 and 192)
-============  ==================  ==========  ===========  =====================================
-
-The Montgomery multiplier's word product is built for 64-bit words only, so
-its reduced size keeps ``WordWidth`` at 64 and narrows the operand to one
-word. At two words (``OperandWidth`` 128) it synthesizes to 43,838 cells.
+============  ==================  ==========  =====================================
+Unit          Top                 Synthesis   Macros
+============  ==================  ==========  =====================================
+host          ``lzp_host``        37,352      none
+dma           ``lzp_dma``         28,842      none
+keystore      ``lzp_keystore``    9,654       three ``fakeram7_64x256``
+curvetab      ``lzp_curvetab``    20,798      three ``fakeram7_256x256``
+seq           ``lzp_seq``         25,829      none
+rf            ``lzp_rf``          3,801       26 ``fakeregfile_32x46``
+alu           ``lzp_alu``         34,440      none
+rand          ``lzp_rand``        13,012      none
+inv           ``lzp_inv``         55,013      none
+gfpmul        ``lzp_gfpmul``      109,908     none
+gf2mul        ``lzp_gf2mul``      189,219     none
+top           ``lzp_top``         521,183     all 32 of the above
+============  ==================  ==========  =====================================
 
 Constraints
 ===========
@@ -86,6 +86,8 @@ layout they count from the clock's arrival at one flip-flop of the unit
 another unit on the same clock tree. A virtual clock with one latency would
 take the latency of the fast corner for hold at the slow one, and hold
 buffers would be spent on a skew that the assembled design does not have.
+The top is timed under the same file, so its ports assume that the
+integrator's registers sit on a clock tree balanced with the engine's.
 
 The reset is released synchronously by the integrator. Synthesis times data
 pins only, because the reset net is not buffered before placement. Layout
@@ -103,7 +105,8 @@ Exception                          Where           Reason
 Layout Settings
 ===============
 
-The settings shared by every unit are given in the table below.
+The settings of the units are given in the table below. The top differs in
+core utilization and placement density only (section Whole Block).
 
 ==========================  =====================================================
 Setting                     Value
@@ -112,48 +115,112 @@ Corners                     WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C)
                             both timed at every step
 Macros                      ``fakeregfile_32x46``, ``fakeram7_256x256`` and
                             ``fakeram7_64x256``, with their Liberty in both corners
-Macro halo                  2 um by 2 um
+Macro placement             the flow's macro placer, halo 2 um by 2 um
 Core utilization            45 %, aspect ratio 1, margin 2 um
 Placement density           0.60
 Hold margin                 10 ps
 Final timing                parasitics extracted from the routed wires
 ==========================  =====================================================
 
-A unit passes when every net is routed, the router reports no DRC violation,
-and setup and hold slack are not negative at either corner.
+The sequencer has 9,752 port pins, more than the edge of a die sized by its
+cells can hold, so its die is sized for the pins at 18 % utilization.
+
+A layout passes when every net is routed, the router reports no DRC
+violation, setup and hold slack are not negative at either corner, and the
+routed netlist is proved equal to its RTL.
 
 Results
 =======
 
 The figures of each unit are given in the table below, as printed by
-``make pnr-report``. Cells and area are those of the routed unit without fill
-and tap cells, hold buffers included. Slack is the unit's worst slack in ps
-at each corner, after extraction of the routed wires. The total negative
-slack was 0 for setup and hold at both corners in every unit, and no unit has
-a DRC violation or an unrouted net. Every unit was laid out by one
-``make -j3 pnr`` run after the last RTL change, on a shared 8-core machine
-that was running simulations at the same time. Time is the wall time of the
-layout and of the proof in that run.
+``pnr/report.py``, which ``make pnr-report`` runs. Cells and area are those of the routed unit without fill
+and tap cells, hold buffers and macros included. Slack is the unit's worst
+slack in ps at each corner, after extraction of the routed wires. The total
+negative slack was 0 for setup and hold at both corners in every unit, and
+no unit has a DRC violation or an unrouted net. Time is the wall time of the
+layout and of the proof, on a shared 8-core machine that was running
+simulations at the same time.
 
-==========  ======  ========  =========  ========  =========  ========  ===========  ======  ======
-Unit        Cells   Area um2  Setup WC   Hold WC   Setup BC   Hold BC   Equivalence  Layout  Proof
-==========  ======  ========  =========  ========  =========  ========  ===========  ======  ======
-rf          8,820   3,580     382.3      59.8      695.7      5.5       pass         2.1 m   5 s
-keystore    14,837  6,394     419.3      46.4      708.7      9.2       pass x       2.4 m   9 s
-curvetab    31,821  12,408    240.7      40.2      665.9      8.7       pass x       2.6 m   19 s
-host        49,269  6,584     258.9      58.6      693.6      8.1       pass x       3.4 m   116 s
-dma         38,969  4,788     222.8      40.6      702.6      8.7       pass x       3.0 m   51 s
-seq         42,865  5,001     56.7       35.5      571.2      8.5       pass x       3.5 m   90 s
-alu         46,340  5,656     192.6      73.6      1,398.8    8.6       pass         3.9 m   39 s
-rand        21,556  2,671     160.8      53.0      930.1      8.0       pass x       2.8 m   12 s
-inv         42,634  5,167     258.1      65.9      1,203.6    8.5       pass x       4.3 m   59 s
-gfpmul      35,824  4,850     189.8      59.5      850.2      9.5       pass         4.0 m   50 s
-gf2mul      38,482  4,555     653.4      44.3      853.4      7.9       pass         4.8 m   22 s
-==========  ======  ========  =========  ========  =========  ========  ===========  ======  ======
+==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
+Unit        Cells    Area um2  Setup WC   Hold WC   Setup BC   Hold BC   Equivalence  Layout  Proof
+==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
+rf          8,820    3,580     382.3      59.8      695.7      5.5       pass         2.1 m   5 s
+keystore    14,837   6,394     419.3      46.4      708.7      9.2       pass x       2.4 m   9 s
+curvetab    31,821   12,408    240.7      40.2      665.9      8.7       pass x       2.6 m   19 s
+host        49,269   6,584     258.9      58.6      693.6      8.1       pass x       3.4 m   116 s
+dma         40,847   5,005     174.9      41.7      688.7      9.1       pass x       3.1 m   140 s
+seq         42,865   5,001     56.7       35.5      571.2      8.5       pass x       3.6 m   56 s
+alu         46,340   5,656     192.6      73.6      1,398.8    8.6       pass         3.9 m   39 s
+rand        21,556   2,671     160.8      53.0      930.1      8.0       pass x       2.8 m   12 s
+inv         65,163   7,823     275.1      64.5      1,225.2    8.7       pass x       4.1 m   81 s
+gfpmul      147,355  19,728    178.5      69.8      785.1      9.6       pass         8.1 m   187 s
+gf2mul      243,374  27,530    133.1      29.4      867.0      1.3       pass         39.0 m  1,281 s
+==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
 
-Every unit passes at 2,604 ps. Layout adds 3,500 to 11,000 cells to each
-unit, most of them hold buffers (3,499 in gf2mul to 7,908 in alu, as the
-flow's logs count them).
+Every unit passes at 2,604 ps. Layout adds 5,000 to 54,000 cells to each
+unit, most of them hold buffers (25,529 in gfpmul and 12,643 in gf2mul, as
+the flow's logs count them).
+
+The rows come from two runs on the same RTL. The rows of rf, keystore,
+curvetab, host, alu and rand are those of a ``make -j3 pnr`` run, whose RTL
+of these six units has not changed since. The rows of dma, seq, inv, gfpmul
+and gf2mul were laid out one unit at a time by ``make pnr-unit-U``, gf2mul
+with ``PNR_CORES=4`` and the other four with ``PNR_CORES=2`` beside the
+top's layout. The first proof of gf2mul was stopped after 6 minutes to free
+its cores, and its second, with 2 threads, is the one in the table.
+
+Whole Block
+===========
+
+The whole block is ``lzp_top`` synthesized flat and laid out flat by
+``make pnr-top``, with the 32 RAM macros placed by the flow's macro placer.
+Its settings differ from a unit's in two values only, given in the table
+below, because the operand buses between the register file and the datapath
+units need more room for wires than any unit alone.
+
+==========================  ==============  ==============
+Setting                     First attempt   Second attempt
+==========================  ==============  ==============
+Core utilization            45 %            30 %
+Placement density           0.60            0.45
+==========================  ==============  ==============
+
+The first attempt (die 443 um by 443 um) met setup after clock tree
+synthesis, with 69.8 ps to spare at WC, but its global route was still
+short of tracks on 285 gcell edges after 30 rounds, and on 469 after the
+last-resort rounds that followed. It was stopped there after 18 minutes of
+global routing. The second attempt, with the settings now in ``pnr/config.mk``,
+routed. Its figures are given in the table below, as printed by
+``make pnr-report-top``. The run is that of commit 8479626, whose RTL is
+that of the unit rows of dma and seq above.
+
+==============================  ===========================================
+Figure                          Second attempt
+==============================  ===========================================
+Die                             541.9 um by 541.9 um (293,610 um2)
+Cells                           668,118, the 32 macros and 65,050 hold
+                                buffers included, without fill and tap
+                                cells (521,183 after synthesis)
+Cell and macro area             98,877 um2, 34.2 % of the core
+Setup slack WC / BC             133.1 ps / 642.7 ps
+Hold slack WC / BC              -2.5 ps / 1.4 ps
+Router DRC violations           0
+Unrouted nets                   0
+Merged GDS                      ``6_final.gds``, 963 MiB, the three macro
+                                types empty as allowed
+Equivalence                     pass, as the proof step of the run
+                                printed; its log was not kept
+Layout time                     32.7 minutes with ``PNR_CORES=4``
+==============================  ===========================================
+
+The second attempt misses at one endpoint, by 2.5 ps of hold at WC, so the
+whole block does not pass. The failing path runs from the read data of a
+``fakeram7_64x256`` of the keystore to the response register
+``u_keystore.rsp_q[205]``. The macro's clock pin is reached 212 ps before the
+register's clock pin, and the path has a single AO32 gate. The keystore
+passes alone (46.4 ps of hold at WC), so the miss comes from the skew of the
+flat clock tree between macros and registers. No third attempt was run, and
+no repair was made after routing.
 
 Equivalence
 ===========
@@ -175,10 +242,10 @@ Gate-Level Simulation
 
 The synthesized netlist of the full ``lzp_top`` (``make synth``, 515,594
 cells) is simulated with the kit's cell models and the project's own models
-of the three RAM macros in ``dv/gate``. The kit's register-file model is not used. The macro
-models return the old word on a read of the word written in the same cycle,
-and leave the read data unknown on a cycle without a read, as the RAM
-wrappers' own models do.
+of the three RAM macros in ``dv/gate``. The kit's register-file model is not
+used. The macro models return the old word on a read of the word written in
+the same cycle, and leave the read data unknown on a cycle without a read,
+as the RAM wrappers' own models do.
 
 The results are listed in the table below.
 
@@ -194,9 +261,10 @@ Test                     Check                                               Res
                          with random initial values
 =======================  ==================================================  ===========================
 
-Both tests were run again by ``make gate`` on the netlist of the last RTL
-change, with the same results. The times in the table are those of the
-first run. A probe of the reset test with the reset held high from the start
+Both tests were run again by ``make gate``, with the same results, on the
+netlist of the RTL before the DMA's load queue was deepened to the full
+read count. They have not been run on the RTL laid out above. The times in
+the table are those of the first run. A probe of the reset test with the reset held high from the start
 failed at every check, so the test does see unknown outputs.
 
 Limits
@@ -204,10 +272,14 @@ Limits
 
 The following checks were not run or hold only in part:
 
-* The reduced units are laid out at their reduced width only. Their wrappers
-  have not been simulated, and the full-width units have not been laid out.
-* The assembled top is not laid out, so the timing between units and of the
-  top-level ports is covered only by each unit's port delays.
+* The whole block misses hold at WC by 2.5 ps at one endpoint (section
+  Whole Block).
+* The equivalence proof of the whole block ran once, on the routed netlist
+  of the second attempt. Its pass is taken from the run's printed result,
+  because the run's folder was not kept, and its time is not known.
+* The units are checked with the port delays of the constraints only. In the
+  whole block the paths between units are timed in full.
 * The routed netlists are proved equal to the RTL but are not simulated.
-* No DRC beyond the router's own, no LVS, no GDS merge and no IR drop
-  analysis.
+* DRC is the router's own. No KLayout DRC, no LVS and no IR drop analysis
+  were run. The merged GDS holds no layout of the three macro types, for
+  which the platform has none.

@@ -131,6 +131,7 @@ The make targets are listed in the table below.
 | `make test-const-full` | every curve and secret-scalar program at 200 jobs (outside CI) |
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout of every unit at both corners, equivalence of each routed netlist and the figures of every unit (outside CI, Lanzhou-PKA Layout) |
+| `make pnr-top` | layout of `lzp_top` as one flat block with its RAM macros at both corners, on to the merged GDS, equivalence of the routed netlist and its figures (outside CI, Lanzhou-PKA Layout) |
 | `make gate` | the synthesized top through reset from unknown state, and one top-level case on it, after `make synth` if its netlist is missing (outside CI) |
 | `make model` | the Murphi model of the ring protocol (outside CI, needs rumur, which `.ci/run` does not install) |
 
@@ -163,7 +164,8 @@ with a memory latency of 10 cycles.
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 34 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). The four P-521 pairs have run 2 jobs each, each with one count | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full` |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
 | Clock, whole design, ASAP7 slow corner | 384 MHz | met with 48 ps to spare (synthesis estimate, 515,594 cells, 64,628 of them registers) | `make synth` |
-| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass; gf2mul, gfpmul and inv at reduced width (Lanzhou-PKA Layout, section Results) | `make pnr` |
+| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass at full size, dma, seq, inv, gfpmul and gf2mul laid out one at a time after the last RTL change and the other six in an earlier run on the same RTL of theirs (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
+| Layout, whole block at both corners | the same | missed after two attempts: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), routed netlist proved equal to the RTL as the run printed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`) | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
@@ -214,7 +216,8 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Cover points `c_reads_8_in_flight` and `c_writes_4_in_flight` are no longer excluded, but `make coverage` has not been run since | the CURVE_LOAD and VERIFY cases of Lanzhou-PKA Top-Level Tests, section Memory Port Limits, reach 8 reads, and `inflight_writes_max` and `writes_in_flight` 4 writes, by the same count under the simulator. The stall of B is no longer a cover point, because the engine never stalls B, and an assertion of the wrapper checks that BREADY stays high instead |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
-| Layout covers each unit alone, three of them at reduced width, up to the routed netlist | no assembled top, GDS merge, KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
+| The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
+| Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
 | The stress scenario judges QUIESCE and ring resets by a record's AW, not by its issue to the record writer | a record reaches AW three cycles after its issue and waits further behind job stores, so a record issued before the edge can be flagged; the checks allow one cycle (`stress_long_1` and `stress_short_1` pass) |
 | The stress scenario's interrupt model compares U with COAL_CNT only at a record handshake | the specification compares at every edge, so a COAL_CNT written below a running U fires at once; the scenario writes COAL_CNT only on an idle ring, and the host unit test `coalesce_lowered` checks the rule |
