@@ -164,29 +164,45 @@ LZP_TEST(sign_zero_s_redraw, 705) {
   bench.wait_job(0);
 }
 
+// SIGN with a fresh key in slot 2, checked by OpenSSL
+struct SignRun {
+  Bn key;
+  Bn digest;
+  uint64_t digest_address;
+  uint64_t out;
+  lzp::Point public_key;
+  JobResult result;
+};
+
+static SignRun signed_digest(Bench& bench, const lzp::Curve& curve, const char* name) {
+  SignRun run;
+  run.key = random_scalar(bench, curve.n);
+  bench.key_window(0, 2, run.key);
+  run.digest = random_digest(bench, curve);
+  run.digest_address = place_scalar(bench, curve, run.digest, false, 0);
+  run.out = bench.alloc(2 * curve.scalar_bytes);
+  bench.step(50);
+  run.result = bench.run(0, sign(0, 2, run.digest_address, run.out, 0), 2000000);
+  run.public_key = curve.mul(run.key, curve.generator());
+  if (!openssl_verify(curve, run.public_key, run.digest, run.result.expected.result.x, run.result.expected.result.y))
+    fail(std::string(name) + ": OpenSSL rejects the signature");
+  return run;
+}
+
 // SIGN and VERIFY cycle targets on a prime curve, measured at the ports.
 static void ecdsa_cycles(Bench& bench, const char* name, uint64_t sign_target, uint64_t verify_target) {
   const lzp::Curve& curve = lzp::Curve::named(name);
   boot_with_curve(bench, curve);
-  int S = curve.scalar_bytes;
-  Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 2, key);
-  Bn digest = random_digest(bench, curve);
-  uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
-  uint64_t out = bench.alloc(2 * S);
-  bench.step(50);
-  auto result = bench.run(0, sign(0, 2, digest_address, out, 0), 2000000);
+  SignRun run = signed_digest(bench, curve, name);
+  auto result = run.result;
   std::printf("  %s SIGN: %llu cycles at the ports (target %llu)\n", name,
               static_cast<unsigned long long>(result.port_cycles()), static_cast<unsigned long long>(sign_target));
-  lzp::Point public_key = curve.mul(key, curve.generator());
-  if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
-    fail("OpenSSL rejects the model's signature");
   if (result.port_cycles() > sign_target) fail(std::string(name) + " SIGN over its cycle target");
   if (!verify_target) return;
 
-  uint64_t key_address = place_point(bench, curve, public_key, false, 0);
+  uint64_t key_address = place_point(bench, curve, run.public_key, false, 0);
   bench.step(50);
-  result = bench.run(0, verify(0, key_address, digest_address, out, 0), 2000000);
+  result = bench.run(0, verify(0, key_address, run.digest_address, run.out, 0), 2000000);
   std::printf("  %s VERIFY: %llu cycles at the ports (target %llu)\n", name,
               static_cast<unsigned long long>(result.port_cycles()), static_cast<unsigned long long>(verify_target));
   if (result.port_cycles() > verify_target) fail(std::string(name) + " VERIFY over its cycle target");
@@ -201,18 +217,10 @@ static void prime_ops_cycles(Bench& bench, const char* name) {
   const lzp::Curve& curve = lzp::Curve::named(name);
   boot_with_curve(bench, curve);
   int F = curve.field_bytes;
-  int S = curve.scalar_bytes;
 
-  Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 2, key);
-  Bn digest = random_digest(bench, curve);
-  uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
-  uint64_t out = bench.alloc(2 * S);
-  bench.step(50);
-  auto result = bench.run(0, sign(0, 2, digest_address, out, 0), 2000000);
-  lzp::Point public_key = curve.mul(key, curve.generator());
-  if (!openssl_verify(curve, public_key, digest, result.expected.result.x, result.expected.result.y))
-    fail(std::string(name) + ": OpenSSL rejects the signature");
+  SignRun run = signed_digest(bench, curve, name);
+  Bn key = run.key;
+  auto result = run.result;
   uint64_t sign_cycles = result.port_cycles();
 
   lzp::Point peer = subgroup_point(bench, curve);
