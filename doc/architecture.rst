@@ -236,7 +236,7 @@ unit is described in Lanzhou-PKA Layout.
 ===============  ========================  ===========  ==================================
 Module           Cells (registers)         Slack (ps)   Make target
 ===============  ========================  ===========  ==================================
-lzp_top          515,594 (64,628)          +48          ``make synth``
+lzp_top          521,183 (65,099)          +70          ``make synth``
 lzp_gf2mul       192,718 (9,305)           +91          ``make synth-unit UNIT=lzp_gf2mul``
 lzp_gfpmul       109,908 (19,841)          +42          ``make synth-unit UNIT=lzp_gfpmul``
 lzp_alu          34,440 (4,734)            +85          ``make synth-unit UNIT=lzp_alu``

@@ -162,7 +162,7 @@ Prime Co-Z Ladder
 
 A prime curve whose entry names the co-Z ladder (h*n prime to 6) runs the
 co-Z Montgomery ladder of "Faster Montgomery and double-add ladders for short
-Weierstrass curves" (M. Hamburg, TCHES 2020 issue 4), in the paper's form
+Weierstrass curves" (M. Hamburg, TCHES 2020, no. 4), in the paper's form
 of the Montgomery ladder step whose products fall in three rounds of at most
 four independent products, for L - 67 steps, and the XZ ladder of section 5.5
 for the last 67 steps. The ladder keeps the base point G
@@ -432,6 +432,8 @@ The CURVE_LOAD figures below were measured by ``make test-seq-rtl``, and
 those of P-384 and P-521 by ``make test-seq-rtl SEQ_ARGS=+verify_curves``,
 from job accept to done, on the same harness as the figures of section 5.14.
 The prime loads are dominated by the ladder, which has 20 products a step.
+They were measured while the harness's DMA model held at most four loads, and
+have not been measured again since it holds eight.
 
 =============  ============  ==========
 Curve          Ladder steps  CURVE_LOAD
@@ -465,7 +467,11 @@ Measured Figures
 The figures below were measured by ``make test-seq-rtl`` from job accept to
 done, with the multipliers, ALU, inverter, random unit and keystore as RTL
 and the DMA and curve table as models (memory latency 12 cycles). They
-exclude the descriptor fetch and the completion write.
+exclude the descriptor fetch and the completion write. They were measured
+while the DMA model held at most four loads, and the VERIFY row, whose
+program has five loads, has not been measured again since it holds eight.
+The top-level counts of the other programs did not change when the engine's
+own load queue was deepened (README, section Measured results).
 
 ===============================  ==========  ==========  ==========
 Figure                           sect163k1   sect283k1   P-256
@@ -504,7 +510,8 @@ therefore takes 2,319 cycles on P-256. These figures come from the issue
 trace of the same test (``SEQ_DEBUG=1 make test-seq-rtl SEQ_ARGS=+verify``).
 
 The top-level testbench measures the counts below at the ports, from the
-doorbell write to the completion record, with ``make test-top-long``
+B response of the doorbell write to the B response of the completion
+record write, with ``make test-top-long``
 (``cycles_prime_ops_secp256r1``, ``cycles_prime_ops_secp384r1`` and
 ``cycles_prime_ops_secp521r1``). The SIGN targets are checked by
 ``cycles_ecdsa_secp256r1`` (``make test-top``) and ``cycles_sign_secp521r1``

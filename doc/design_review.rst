@@ -39,7 +39,7 @@ with its reason in ``dv/top/known_issues.txt``.
      - The binary multiplier accumulates unreduced products of multiplies
        issued in sequence and reduces once, so the chain is 5 + 2 + 5 cycles.
        The step is given in Lanzhou-PKA Architecture, section Slot Table.
-     - Top-level ``cycles_pmul_sect163k1`` (3,456 cycles at the ports against 4,000, ``make test-top``), and the step-period measurement of the sequencer test (12 cycles, ``make test-seq-rtl``)
+     - Top-level ``cycles_pmul_sect163k1`` (3,453 cycles at the ports against 4,000, ``make test-top``), and the step-period measurement of the sequencer test (12 cycles, ``make test-seq-rtl``)
    * - R2
      - A dependent read launched in the write cycle of a synchronous-read macro
        returns the old value, so the doubling's square reads a stale X.

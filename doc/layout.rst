@@ -158,8 +158,8 @@ gf2mul      243,374  27,530    133.1      29.4      867.0      1.3       pass   
 ==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
 
 Every unit passes at 2,604 ps. Layout adds 5,000 to 54,000 cells to each
-unit, most of them hold buffers (25,529 in gfpmul and 12,643 in gf2mul, as
-the flow's logs count them).
+unit, hold buffers among them (25,529 of the 37,447 added cells in gfpmul
+and 12,643 of the 54,155 in gf2mul, as the flow's logs count them).
 
 The rows come from two runs on the same RTL. The rows of rf, keystore,
 curvetab, host, alu and rand are those of a ``make -j3 pnr`` run, whose RTL
@@ -208,9 +208,11 @@ Router DRC violations           0
 Unrouted nets                   0
 Merged GDS                      ``6_final.gds``, 963 MiB, the three macro
                                 types empty as allowed
-Equivalence                     pass, as the proof step of the run
-                                printed; its log was not kept
+Equivalence                     reported as passing by the run, whose
+                                log was not kept, so the result is
+                                unconfirmed
 Layout time                     32.7 minutes with ``PNR_CORES=4``
+                                (``make pnr-top``)
 ==============================  ===========================================
 
 The second attempt misses at one endpoint, by 2.5 ps of hold at WC, so the
@@ -240,7 +242,7 @@ chose. The report marks these proofs ``pass x``.
 Gate-Level Simulation
 =====================
 
-The synthesized netlist of the full ``lzp_top`` (``make synth``, 515,594
+The synthesized netlist of the full ``lzp_top`` (``make synth``, 521,183
 cells) is simulated with the kit's cell models and the project's own models
 of the three RAM macros in ``dv/gate``. The kit's register-file model is not
 used. The macro models return the old word on a read of the word written in
@@ -252,19 +254,18 @@ The results are listed in the table below.
 =======================  ==================================================  ===========================
 Test                     Check                                               Result
 =======================  ==================================================  ===========================
-``make gate-reset``      from unknown state, 8 cycles in reset and 64 idle   pass, 4 s
+``make gate-reset``      from unknown state, 8 cycles in reset and 64 idle   pass, 38 s
                          cycles after it, the 14 control outputs (valid,
                          ready, ``irq_o``) are known at every falling edge
 ``make gate-top``        top-level case ``ecdh_sect163k1_plain``: four       pass, 32,973 cycles, build
-                         sect163k1 ECDH jobs checked against OpenSSL and     220 s in 3.6 GB, run 286 s
+                         sect163k1 ECDH jobs checked against OpenSSL and     576 s in 3.6 GB, run 450 s
                          one peer outside the subgroup refused, two-state    (on a shared machine)
                          with random initial values
 =======================  ==================================================  ===========================
 
-Both tests were run again by ``make gate``, with the same results, on the
-netlist of the RTL before the DMA's load queue was deepened to the full
-read count. They have not been run on the RTL laid out above. The times in
-the table are those of the first run. A probe of the reset test with the reset held high from the start
+Both tests were run by ``make gate`` on the netlist of the RTL laid out
+above, on a machine that ran eight simulations beside them, so the times are
+longer than those of an idle machine. A probe of the reset test with the reset held high from the start
 failed at every check, so the test does see unknown outputs.
 
 Limits

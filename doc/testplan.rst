@@ -527,10 +527,15 @@ Memory Port Limits
 The cases below count the reads and writes outstanding from the port
 handshakes, as the wrapper's counters do: a read from its AR handshake to its
 last R beat, a write from its AW handshake to its B response. A read whose
-last beat is taken in the same cycle as a new AR is not counted with it. Every
-case fails at once on a ninth read, a fifth write, or RREADY high in the cycle
-after the last beat of an operand load, where a load burst that ends at a
-4 KiB boundary is taken as the first half of a split load. The read latency
+last beat is taken in the same cycle as a new AR is not counted with it. The
+``inflight_*`` cases fail at once on a ninth read, a fifth write, or RREADY
+high in the cycle after the last beat of an operand load. A load burst that
+ends at a 4 KiB boundary is taken as the first half of a split load and is
+not checked for RREADY. ``reads_in_flight`` and ``writes_in_flight`` are
+judged by the peak counts of the memory model, which fails every case on a
+ninth read or a fifth write, and no other case checks RREADY. The assertions
+``port_reads_bound`` and ``port_writes_bound`` of ``lzp_top`` check the same
+two limits inside the engine in every case. The read latency
 of the memory model is counted from the AR handshake to the first R beat, and
 the long latency is the 200 cycles of the interface specification, section
 Memory Port. They are listed in the table below, and those marked long run
@@ -912,7 +917,7 @@ bits of s take, and fails when that count is L - 67 or less. It is L - 65 on
 every listed curve, so the co-Z part could run one step more than it does.
 The model then runs the k and r found with the hand-over after L - 65 co-Z
 steps and prints that the result is wrong. The last line is
-``coz_ladder: N passed, M failed``, and the run takes about 25 seconds.
+``coz_ladder: N passed, M failed``, and the run takes about 30 seconds.
 
 Cover Points
 ============

@@ -123,7 +123,7 @@ The make targets are listed in the table below.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the formatter's check of every RTL file against `lint/verible.flags` |
-| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases) and `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) |
+| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over) and `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) |
 | `make elab` | the synthesis tool's elaboration check (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of ring order and key isolation at 2 rings and 4 slots and at full size, and the equivalence proof of one planted bug (Lanzhou-PKA Formal Proofs) |
 | `make mutants-ci` | the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run |
@@ -133,7 +133,7 @@ The make targets are listed in the table below.
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout of every unit at both corners, equivalence of each routed netlist and the figures of every unit (outside CI, Lanzhou-PKA Layout) |
 | `make pnr-top` | layout of `lzp_top` as one flat block with its RAM macros at both corners, on to the merged GDS, equivalence of the routed netlist and its figures (outside CI, Lanzhou-PKA Layout) |
-| `make gate` | the synthesized top through reset from unknown state, and one top-level case on it, after `make synth` if its netlist is missing (outside CI) |
+| `make gate` | the synthesized top through reset from unknown state, and one top-level case on it, after `make synth` if its netlist is missing or older than the RTL (outside CI) |
 | `make model` | the Murphi model of the ring protocol (outside CI, needs rumur, which `.ci/run` does not install) |
 
 The three sequencer tests (`test-seq`, `test-seq-long` and `test-seq-rtl`)
@@ -164,17 +164,16 @@ with a memory latency of 10 cycles.
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 34 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). The four P-521 pairs have run 2 jobs each, each with one count | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full` |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 48 ps to spare (synthesis estimate, 515,594 cells, 64,628 of them registers) | `make synth` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 70 ps to spare (synthesis estimate, 521,183 cells, 65,099 of them registers) | `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass at full size, dma, seq, inv, gfpmul and gf2mul laid out one at a time after the last RTL change and the other six in an earlier run on the same RTL of theirs (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | missed after two attempts: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), routed netlist proved equal to the RTL as the run printed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
+| Layout, whole block at both corners | the same | missed after two attempts: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`) | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
 | Planted bugs | every row killed, at most 2 waived | 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`) | `make mutants-ci` |
 
-The counts of programs that have no target are listed in the table below,
-at the ports. VERIFY counts depend on the bits of u1 and u2.
+The counts of every program at the ports are listed in the table below. VERIFY counts depend on the bits of u1 and u2.
 
 | Curve | KEYGEN | SIGN | ECDH (plain) | VERIFY | Make target |
 |---|---|---|---|---|---|
@@ -204,21 +203,24 @@ listed failure does not fail CI. No top-level case is listed there now.
 | CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
-| The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521; a curve-table constant would remove them |
+| The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521, an estimate from the count of doublings that was not measured alone; a curve-table constant would remove them |
 | A prime input point with x = 0 runs the XZ ladder for all L steps | the co-Z start needs x != 0; the choice is public, but such a job is slower than the others of its curve |
-| Prime CURVE_LOAD runs n*G on the XZ ladder for L = bits(h*n) + 64 steps | P-521 CURVE_LOAD takes about 647,000 cycles; the 64 leading zero steps need no special case but cost time |
+| Prime CURVE_LOAD runs n*G on the XZ ladder for L = bits(h*n) + 64 steps | P-521 CURVE_LOAD takes about 647,000 cycles (`make test-seq-rtl SEQ_ARGS=+verify_curves`); the 64 leading zero steps need no special case but cost time |
 | Binary VERIFY is slower than the two ladders it replaced (sect163k1 12,639 against 11,262 cycles in `make test-seq-rtl`) | no binary VERIFY target is set; Lopez-Dahab additions do not beat the 12-cycle x-only step |
 | On a prime curve with h = 1 the inversion of s still holds up VERIFY before u1 and u2 | the inversion starts before the checks of Q and is hidden on binary curves and secp128r2, where the order check of Q runs a ladder. On P-256 the checks, the masking of e and the precomputation of G + Q cover about 470 of its 2,229 cycles, and the job waits about 1,770 cycles more (`SEQ_DEBUG=1 make test-seq-rtl SEQ_ARGS=+verify`, issue trace). No other work of the program is independent of u1 and u2 |
 | A VERIFY that fails a check of Q or of r and s waits in its drain for the inversion of s | the inverter cannot be stopped, so such a job takes 2,319 cycles on P-256 in `make test-seq-rtl`, and the inversion alone takes 4,521 cycles on P-521 (Lanzhou-PKA Architecture, section Unit Latencies). No target covers rejected signatures |
 | SIGN reads in0 again after its ladder | a bus error on the second read ends the job with BUS_ERROR after its checks, which the specification allows |
 | Values derived from keys lose their secret tag in arithmetic units | none of them is stored by any program, but the store refusal would not catch one |
 | Plain ECDH on a binary curve with h > 1 runs a second ladder for the subgroup check | about twice the cofactor-mode count |
-| The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time); no target needs the quotient look-ahead, so it is not built |
+| The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time, `make test-seq-rtl`); no target needs the quotient look-ahead, so it is not built |
 | Cover points `c_reads_8_in_flight` and `c_writes_4_in_flight` are no longer excluded, but `make coverage` has not been run since | the CURVE_LOAD and VERIFY cases of Lanzhou-PKA Top-Level Tests, section Memory Port Limits, reach 8 reads, and `inflight_writes_max` and `writes_in_flight` 4 writes, by the same count under the simulator. The stall of B is no longer a cover point, because the engine never stalls B, and an assertion of the wrapper checks that BREADY stays high instead |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
 | Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
+| `lzp_dma` alone accepts up to 8 writes outstanding, twice the specification's limit of 4 | the engine stays within 4 because no program has more than two stores and a record in flight, which the assertion `port_writes_bound` of `lzp_top` checks in every top-level case; the DMA unit test `write_limit` checks the unit's own limit of 8. A program with more stores would need the limit lowered |
+| A short store puts the register's bytes above the operand's length on W without their strobes | the specification fixes WSTRB, not the data of bytes without a strobe. The stored values are reduced below p or n, so those bytes are zero in every program, but no check covers it |
+| The DMA unit case `withdraw_random` fails at seed 3 (`make test-dma DMA_SEED=3`) | its 80 random jobs at that seed do not reach all three of blanked, held-over and landed store beats, which the case requires at its end; every data check of the case passes first. CI runs seed 1, and seeds 2 and 4 to 12 pass |
 | The stress scenario judges QUIESCE and ring resets by a record's AW, not by its issue to the record writer | a record reaches AW three cycles after its issue and waits further behind job stores, so a record issued before the edge can be flagged; the checks allow one cycle (`stress_long_1` and `stress_short_1` pass) |
 | The stress scenario's interrupt model compares U with COAL_CNT only at a record handshake | the specification compares at every edge, so a COAL_CNT written below a running U fires at once; the scenario writes COAL_CNT only on an idle ring, and the host unit test `coalesce_lowered` checks the rule |
