@@ -111,7 +111,7 @@ test-const-full:
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) \
 	  $(if $(CONST_CASES),$(CONST_CASES),$$($(TOP_BIN) +list=const))
 
-# the four P-521 pairs at 200 jobs, outside CI (about 14 CPU hours)
+# the four P-521 pairs at 200 jobs, outside CI (2 hours and 21 minutes on 8 cores)
 CONST_P521    := const_secp521r1_sign const_secp521r1_ecdh const_secp521r1_pmul const_secp521r1_keygen
 
 .PHONY: test-const-p521

@@ -4,6 +4,8 @@
 
 # Lanzhou-PKA
 
+Release 1.0.0
+
 Lanzhou-PKA is a dual-field elliptic-curve public-key engine written in
 SystemVerilog for one 384 MHz clock on the ASAP7 PDK. Host software places
 64-byte job descriptors in up to 16 rings in host memory and rings a
@@ -162,7 +164,7 @@ with a memory latency of 10 cycles.
 | P-256 SIGN | at most 70,000 cycles | 50,274 | `make test-top` (`cycles_ecdsa_secp256r1`) |
 | P-256 VERIFY | at most 90,000 cycles | 48,942 | `make test-top` (`cycles_ecdsa_secp256r1`) |
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
-| Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 34 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). The four P-521 pairs have run 2 jobs each, each with one count | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full` |
+| Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
 | Clock, whole design, ASAP7 slow corner | 384 MHz | met with 70 ps to spare (synthesis estimate, 521,183 cells, 65,099 of them registers) | `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass at full size, dma, seq, inv, gfpmul and gf2mul laid out one at a time after the last RTL change and the other six in an earlier run on the same RTL of theirs (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
@@ -199,7 +201,6 @@ listed failure does not fail CI. No top-level case is listed there now.
 
 | Item | Reason |
 |---|---|
-| Equal cycle counts of the four P-521 pairs are measured over 2 jobs each, not 200 | 200 jobs of these four pairs take about 10 CPU hours of simulation. A first `make test-const-full` run of them stopped every process at the testbench's watchdog of 4 million cycles a process, which did not grow with the job count; the watchdog now covers every job, and the pairs have not been run in full since. CI runs only the five sect163k1 pairs at 200 and every other pair at 2 |
 | CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
