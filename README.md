@@ -170,7 +170,7 @@ with a memory latency of 10 cycles.
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass at full size, dma, seq, inv, gfpmul and gf2mul laid out one at a time after the last RTL change and the other six in an earlier run on the same RTL of theirs (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | missed after two attempts: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`) | `make gate` |
-| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 100 of 103 cover points reached and 3 excluded with their reasons | `make coverage` (in `.ci/run`) |
+| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 102 of 102 cover points reached and none excluded | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
 | Planted bugs | every row killed, at most 2 waived | 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`) | `make mutants-ci` |
@@ -201,7 +201,7 @@ listed failure does not fail CI. No top-level case is listed there now.
 
 | Item | Reason |
 |---|---|
-| CI time after the split of the two longest top-level cases is an estimate, not a full run | A full `.ci/run` of the tree before the split took 31 minutes in a clean clone on an idle 8-core machine, and 59.6 minutes (22,100 CPU seconds) on one that also ran other work. Its longest single cases were `ring_index_wrap` (3.80 million cycles) and `cycles_prime_ops` (2.70 million), which took 558 s and 393 s of wall time (433 s and 328 s of CPU) run alone on an 8-core machine at a load average of about 20. They now run as `ring_index_wrap_1` to `ring_index_wrap_3` (1.59 to 1.66 million cycles, 198 to 204 CPU seconds each) and `cycles_prime_ops_secp256r1`, `_secp384r1` and `_secp521r1` (1.82 million cycles and 221 CPU seconds for P-521), measured two at a time at a load average of 17 to 20 (cases of `make test-top-long` run as given in Lanzhou-PKA Top Testbench, section Running). The abort flushes add 1.09 million cycles and about 170 CPU seconds to the wrap. The longest cases are now `stress_long_1` to `stress_long_3` (3.20 to 3.34 million cycles and 432 to 477 CPU seconds each, at the same load), so the chain of the top-level build (89 s for both builds from scratch) and one case takes about 9 minutes. The other long chain is the coverage builds, which were not timed here, and the longest coverage part of `test-seq-rtl` (566 s at a load average of 20 to 30, Lanzhou-PKA RTL Coverage, section Run Time). Under the simulator, `make test-seq-rtl` took 119 s in its longest part and `make test-seq-long` 212 s at that load. Both chains are estimated well below 31 minutes, so the length of a run is set by its total CPU time over eight job slots rather than by one chain. `make test-top` (154 default and 5 fault cases) took 727 s of wall time and 1,301 CPU seconds with `TOP_JOBS=2` at a load average of 15 to 20. Running these cases once, under Verilator with coverage, would save about 1,300 CPU seconds, or under 3 minutes of an 8-slot run. The estimate of an idle run is 31 minutes plus the split's half minute plus the CPU time of cases added since, divided by eight (about 15 s for each million cycles), so the default cases still run under both simulators. The tests under the simulator and the coverage runs cannot share a build, because the simulator counts no line or branch coverage. |
+| A full `.ci/run` takes 57 minutes on an idle 8-core machine, against the limit of 40 | the run of the release commit in a clean clone, with an empty HOME and nothing else running, took 3,420 s and passed (124,534 checks, 0 failed). A run of the tree before the split of `ring_index_wrap` and `cycles_prime_ops` had taken 31 minutes on such a machine; cases, seeds, constant-count pairs and checks have been added since, and the share of each target in the 57 minutes was not measured. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`. Running them once, under Verilator with coverage, is the change planned for this and is not made in this release |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
 | The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521, an estimate from the count of doublings that was not measured alone; a curve-table constant would remove them |
@@ -214,7 +214,6 @@ listed failure does not fail CI. No top-level case is listed there now.
 | Values derived from keys lose their secret tag in arithmetic units | none of them is stored by any program, but the store refusal would not catch one |
 | Plain ECDH on a binary curve with h > 1 runs a second ladder for the subgroup check | about twice the cofactor-mode count |
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time, `make test-seq-rtl`); no target needs the quotient look-ahead, so it is not built |
-| Cover points `c_reads_8_in_flight` and `c_writes_4_in_flight` are no longer excluded, but `make coverage` has not been run since | the CURVE_LOAD and VERIFY cases of Lanzhou-PKA Top-Level Tests, section Memory Port Limits, reach 8 reads, and `inflight_writes_max` and `writes_in_flight` 4 writes, by the same count under the simulator. The stall of B is no longer a cover point, because the engine never stalls B, and an assertion of the wrapper checks that BREADY stays high instead |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
 | The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
