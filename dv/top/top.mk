@@ -135,3 +135,12 @@ test-top-long-int:
 test-const-long-int:
 	+@$(TOP_LOCKED_BUILD)
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $$($(TOP_BIN) +list=long-int-const)
+
+# the four P-521 pairs at 200 jobs, outside CI (2 hours and 21 minutes on 8 cores)
+CONST_P521    := const_secp521r1_sign const_secp521r1_ecdh const_secp521r1_pmul const_secp521r1_keygen
+
+.PHONY: test-const-p521
+
+test-const-p521:
+	+@$(TOP_LOCKED_BUILD)
+	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_P521)
