@@ -703,6 +703,6 @@ package lzp_pkg;
   localparam logic [5:0] RingStatus = 6'h30;
 
   localparam logic [31:0] IdValue = 32'h4C5A_504B;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
 endpackage

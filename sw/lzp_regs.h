@@ -45,7 +45,7 @@
 
 /* fixed values */
 #define LZP_ID_VALUE           0x4C5A504Bu
-#define LZP_VERSION_VALUE      0x00010000u
+#define LZP_VERSION_VALUE      0x00010100u
 #define LZP_VERSION_LONG_VALUE 0x00010100u
 
 /* reset values that are not zero */
