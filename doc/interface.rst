@@ -17,10 +17,9 @@ with m from 113 to 571, prime fields up to 576 bits and the Montgomery curve
 of X25519. It runs ECDH, ECDSA key generation, signing and verification,
 public-key validation, a plain point multiplication and X25519. Curves are
 data held in a 16-entry curve table and loaded by a job. Private keys live in
-64 write-only key slots, each owned by one of 16 job rings.
-Section 12 specifies the long-integer programs of the next stage, modular
-exponentiation with moduli up to 4,096 bits, which the present build does not
-contain.
+64 write-only key slots, each owned by one of 16 job rings. The
+long-integer programs of section 12 add modular exponentiation with moduli of
+256 to 4,096 bits.
 
 Host software places 64-byte descriptors in up to 16 rings in host memory and
 writes the new producer index to the ring's doorbell register. The engine
@@ -49,6 +48,11 @@ The block diagram below shows the units and the paths that reach the ports.
    |  64 x 576    |        +----------+-----------+---------+---------+------------+
    +--------------+        | gf2mul   | gfpmul    | alu     | inv     | curvetab   |
       ^ secure key port    +----------+-----------+---------+---------+------------+
+                                             |  long mode
+                                       +-----------+
+                                       |  lzp_bn   |<--- lzp_seq, lzp_dma, lzp_rand
+                                       | 512 x 256 |
+                                       +-----------+
                                              lzp_rand <--- entropy port
 
 Top-Level Ports
@@ -385,6 +389,9 @@ engine relies on it. Responses with different IDs can return in any order.
      - Not used
      -
 
+The operands and results of the long-integer programs move in bursts of 1
+to 33 beats of IDs 1 and 2, as section 12.2 gives.
+
 At most 8 reads (IDs 0 and 1 together) and at most 4 writes (IDs 2 and 3
 together) are outstanding. A descriptor prefetch is issued only while the
 engine is idle or while the running job is in the quiet part of its program,
@@ -573,7 +580,7 @@ The global registers are listed in the table below.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
      - Interface version.
    * - 0x008
      - CTRL
@@ -923,6 +930,8 @@ listed in the table below.
        at in1 (32 bytes)
      - u of k*P at out0 (32 bytes).
 
+Opcodes 0x09 and 0x0A are the long-integer programs of section 12.1.
+
 Byte order applies to each operand separately. Big-endian means the byte at
 the lowest address is the most significant. Inputs are zero-extended to 576
 bits. A key in a slot is an integer held as key bits [575:0] (section 9).
@@ -974,7 +983,7 @@ apply, the first in the order of the checks of section 5.5 is reported.
        already stored stay in memory.
    * - 0x04
      - BAD_OPCODE
-     - The opcode is 0x00 or above 0x08. Nothing ran.
+     - The opcode is 0x00 or above 0x0A. Nothing ran.
    * - 0x05
      - BAD_CURVE
      - The curve byte is above 15, the entry is not valid, or its field type
@@ -1726,14 +1735,11 @@ Long-Integer Programs
 =====================
 
 The long-integer path computes modular exponentiation for odd moduli of 256
-to 4,096 bits on the prime multiplier. Its first stage, the programs
-MODEXP_PUB and MODEXP, is specified in this section ahead of its RTL. The
-present build does not contain it. Its opcodes therefore complete with
-BAD_OPCODE and a cycle count of 0, as section 5.4 gives for any opcode above
-0x08, and VERSION reads 0x00010000. A build with the first stage reads
-VERSION 0x00010100. A later stage adds RSA and finite-field Diffie-Hellman
-programs on keys held in the key store, and only the parts of it that the
-first stage must leave room for are given here (section 12.10).
+to 4,096 bits on the prime multiplier. Its first stage consists of the
+programs MODEXP_PUB and MODEXP, and a build that contains it reads VERSION
+0x00010100. A later stage adds RSA and finite-field Diffie-Hellman programs
+on keys held in the key store, and only the parts of it that the first stage
+must leave room for are given here (section 12.10).
 
 Sections 1 to 11 apply unchanged to the elliptic-curve opcodes. They apply to
 the long-integer opcodes as well, except where this section replaces them.
@@ -1742,9 +1748,9 @@ Opcodes and Descriptor
 ----------------------
 
 The opcodes of the long-integer path are listed in the table below. Lm and Le
-are the byte lengths of section 12.2. In a build with the first stage only,
-the reserved opcodes 0x0B to 0x0E complete with BAD_OPCODE, as do 0x00 and
-every opcode above 0x0E.
+are the byte lengths of section 12.2. The reserved opcodes 0x0B to 0x0E
+complete with BAD_OPCODE and a cycle count of 0 until the later stage is
+built, as do 0x00 and every opcode above 0x0E.
 
 .. list-table::
    :header-rows: 1
@@ -1875,10 +1881,12 @@ for any base.
 
 Each operand moves in one INCR burst of 16-byte beats that covers its bytes
 from the 16-byte aligned address below them, split in two where it would
-cross a 4 KiB boundary. A long burst therefore has 1 to 33 beats. Operand
-loads use ID 1 and are issued in the order in0, in1, in2. The result store
-uses ID 2, with WSTRB set for the result bytes only. The limits of section
-2.4 on outstanding reads and writes apply.
+cross a 4 KiB boundary. A long burst therefore has 1 to 33 beats. The two
+bursts of a split operand are issued in address order, the part below the
+boundary first, for loads and stores and in either byte order. Operand loads
+use ID 1 and are issued in the order in0, in1, in2. The result store uses
+ID 2, with WSTRB set for the result bytes only. The limits of section 2.4 on
+outstanding reads and writes apply.
 
 Long-Integer Status Codes
 -------------------------
@@ -1927,11 +1935,10 @@ section 5.5 for these opcodes.
 
 Checks 1 and 2 read only the descriptor. A job that fails one of them
 executes nothing and its record has a cycle count of 0, as for the first
-three checks of section 5.5. Checks 4 to 6 take a time that depends only on
-mod_bits and exp_bits, and a job that fails one makes no draw, forms no
-product and stores nothing. ABORTED, BUS_ERROR and ENTROPY_ERROR can end a
-job at any instruction boundary, in the order that section 5.5 gives for
-pending stops.
+three checks of section 5.5. A job that fails one of checks 4 to 6 makes no
+draw, forms no product and stores nothing, and its count follows the rule of
+section 12.9. ABORTED, BUS_ERROR and ENTROPY_ERROR can end a job at any
+instruction boundary, in the order that section 5.5 gives for pending stops.
 
 Exponentiation
 --------------
@@ -2101,9 +2108,12 @@ Errors, Aborts and Resets
 Long instructions are instruction boundaries like any other. When a stop
 arrives, the sequencer issues no further instruction, the long instruction in
 progress runs to its end, and long instructions queued behind it are dropped.
-The longest is a product at s = 64. The job is done, with its drain and
-scrub, within 2,500 cycles of the edge of the stop, not counting the time its
-outstanding AXI transactions wait for their responses.
+The longest is a product at s = 64. The job's drain and scrub then run, and
+the record write of a stopped job that writes a record is presented on AW
+(AWVALID high with ID 3) within 2,500 cycles of the edge of the stop plus the
+delay of the record writer. That delay is at most 64 cycles. The time in
+which the job's outstanding AXI transactions wait for their responses is not
+counted.
 
 Every long-integer job ends with a scrub, whatever its status. The scrub
 writes zero to all 512 words of bnmem, to the multiplier's modulus buffer and
@@ -2150,21 +2160,29 @@ exponentiation, the result store and the scrub. The requirements set no cycle
 target for the long-integer programs, and the planned figures are given in
 Lanzhou-PKA Architecture, section Long-Integer Budgets.
 
+In this section the placement of a job means the addresses of its operands
+modulo 16 together with the operands that cross a 4 KiB boundary. Both enter
+the count, because a crossing splits a burst.
+
 The count of a MODEXP job depends only on mod_bits, exp_bits, PRIME, the
-memory latency and the operand addresses modulo 16, with entropy words
-offered without wait. It is the same for every base, modulus, exponent and
-blinding word of those lengths that pass the checks. The equal-count rule of
-section 11.2 applies to MODEXP for every length pair and PRIME setting, with
-200 random bases, moduli and exponents in place of scalars and keys.
+memory latency and the placement, with entropy words offered without wait.
+It is the same for every base, modulus, exponent and blinding word of those
+lengths that pass the checks. The equal-count rule of section 11.2 applies
+to MODEXP for every length pair and PRIME setting, with 200 random bases,
+moduli and exponents in place of scalars and keys.
 
 The count of a MODEXP_PUB job depends on mod_bits, exp_bits, the bit length
 of e and the number of its set bits, besides the memory latency and the
-operand addresses modulo 16. It does not depend on the values of b and m.
+placement. It does not depend on the values of b and m.
 
-A job that fails a check of steps 4 to 6 of section 12.4 ends after a count
-that depends only on mod_bits, exp_bits, the check that failed, the memory
-latency and the operand addresses modulo 16. The quiet window of section 2.4 runs from the job's first product,
-which follows its last operand load, to the result store.
+A job that fails one of checks 4 to 6 of section 12.4 ends after a count
+that depends only on the program, PRIME, mod_bits, exp_bits, the check that
+failed, the memory latency and the placement.
+
+IN_BIG and OUT_BIG do not change the count of any long-integer job.
+
+The quiet window of section 2.4 runs from the job's first product, which
+follows its last operand load, to the result store.
 
 Later Stage
 -----------
