@@ -15,11 +15,11 @@ The engine runs one job at a time on a single arithmetic datapath. The host
 unit (``lzp_host``) selects a ring, fetches its descriptor through the memory
 manager (``lzp_dma``) and hands the job to the sequencer (``lzp_seq``). The
 sequencer runs the job's microcode program, issuing at most one operation per
-cycle to one of eight units, and reports the status and cycle count back to
+cycle to one of nine units, and reports the status and cycle count back to
 the host unit, which writes the completion record. The descriptor of the next
-job can be fetched while the current one runs.
-Section 8 specifies the long-integer path of the next stage, which is not
-yet built.
+job can be fetched while the current one runs. The long-integer programs run
+on the long-integer unit (``lzp_bn``) and the long mode of the Montgomery
+multiplier, as section 8 describes.
 
 The units and their roles are listed in the table below.
 
@@ -42,6 +42,8 @@ Unit                Role
 ``lzp_rand``        entropy port, nonce draws, blinding, random field elements
 ``lzp_keystore``    64 key slots with owner and state, key window, secure port
 ``lzp_curvetab``    16 curve entries with derived constants
+``lzp_bn``          bnmem of 512 x 256 bits, long add, subtract, compare and copy,
+                    exponent cursor, operand feed of the multiplier's long mode
 ==================  ==============================================================
 
 Configuration
@@ -363,6 +365,7 @@ Array                  Organization                Macros
 Register file          two copies, one per read    13 x fakeregfile_32x46 a copy
 Curve table values     16 entries x 16 values      3 x fakeram7_256x256
 Key store              64 x 576                    3 x fakeram7_64x256
+bnmem                  two banks of 256 x 256      1 x fakeram7_256x256 a bank
 Microcode ROM          constant table in logic     none
 =====================  ==========================  ==============================
 
@@ -374,8 +377,10 @@ The design was synthesized at the ASAP7 slow corner against ``syn/lzp.sdc``
 synthesis tool's estimate including a layout allowance. The layout of each
 unit is described in Lanzhou-PKA Layout. The lzp_gfpmul row includes the long
 mode, and the lzp_dma row the long transfers. The lzp_top row was measured
-before the long mode was added and has not been run since, and neither has
-the layout of lzp_gfpmul or of lzp_dma.
+before ``lzp_bn``, the long mode and the long transfers were wired into the
+top, and has not been run on the present RTL. ``lzp_bn`` has no synthesis
+figure of its own, and the layouts of lzp_gfpmul and lzp_dma have not been
+run since their long additions.
 
 ===============  ========================  ===========  ==================================
 Module           Cells (registers)         Slack (ps)   Make target
@@ -391,16 +396,13 @@ lzp_dma          38,276 (6,286)            +5           ``make synth-unit UNIT=l
 Long-Integer Path
 =================
 
-The long-integer path adds modular exponentiation for odd moduli of 256 to
+The long-integer path computes modular exponentiation for odd moduli of 256 to
 4,096 bits, as Lanzhou-PKA Interface Specification, section Long-Integer
-Programs gives. This section specifies its first stage (MODEXP_PUB and
-MODEXP). ``lzp_bn``, the long mode of ``lzp_gfpmul`` and the sequencer's part
-are built, and ``make test-seq-modexp`` runs the programs on them with the
-transfers and the blinding word modelled in the testbench. The long transfers
-of ``lzp_dma`` and the blinding word of ``lzp_rand`` are not built yet. Every
-cycle figure in this section is a plan. The later stage adds typed keys in slot
-spans and the RSA and FFDH programs, and is named here only where the first
-stage must leave room for it.
+Programs gives. Its first stage, the programs MODEXP_PUB and MODEXP, is built
+and wired in ``lzp_top``. This section describes it as built. Where the RTL
+departs from the plan it was built from, the text says so and gives the
+reason. The later stage adds typed keys in slot spans and the RSA and FFDH
+programs, and is named here only where the first stage leaves room for it.
 
 One unit is added and four change, as the table below lists. The
 elliptic-curve programs, the short modes of the units and their cycle counts
@@ -409,34 +411,88 @@ do not change, and an elliptic-curve job never touches bnmem.
 ==================  ==============================================================
 Unit                Change
 ==================  ==============================================================
-``lzp_bn`` (new)    bnmem of 512 x 256 bits with a secret tag per word, long add,
-                    subtract, compare, conditional subtract, copy and zero test,
-                    exponent cursor and window table address, operand and result
-                    feed of the multiplier's long mode, in-order short queue
-``lzp_gfpmul``      long mode: CIOS products of s = 4 to 64 words, plain
-                    products, 4,096-bit modulus buffer with two contexts
-``lzp_seq``         long microinstructions, length registers per context, length
-                    check at admission, long ROM group
-``lzp_dma``         loads and stores of up to 512 bytes between memory and bnmem
-``lzp_rand``        blinding word written into bnmem
+``lzp_bn`` (new)    bnmem with a secret tag per word (``lzp_bn_mem``), long add,
+                    subtract, compare, conditional subtract, doubling, copy and
+                    zero test (``lzp_bn_exec``), exponent cursor, operand and
+                    result feed of the multiplier's long mode (``lzp_bn_feed``),
+                    in-order queue of long instructions
+``lzp_gfpmul``      long mode (``lzp_gfpmul_long``): CIOS products of s = 4 to 64
+                    words, plain products, 4,096-bit modulus buffer with two
+                    contexts
+``lzp_seq``         long microinstructions and their issue rules, length
+                    registers per context (``lzp_seq_length``), length check at
+                    admission, ROM group of the two programs
+                    (``lzp_seq_rom_long``), flush and scrub of ``lzp_bn``
+``lzp_dma``         DM_LLOAD and DM_LSTORE of up to 512 bytes between memory and
+                    bnmem (``lzp_dma_bn``)
+``lzp_rand``        RN_LWORD, the blinding word written into bnmem
 ==================  ==============================================================
+
+No cycle count of a long-integer job has been measured at the ports yet. The
+cycle figures of this section are plans unless a make target is named with
+them.
 
 Long-Path Configuration
 -----------------------
 
-The fields that ``lzp_cfg_t`` gains for the long path are listed in the table
-below.
+The fields that ``lzp_cfg_t`` gains for the long path, and the fixed sizes of
+the long units, are listed in the table below.
 
-==========================  ==========
-Field                       Value
-==========================  ==========
-bnmem words                 512
-bnmem word width            256 bits
-Region size                 8 words
-Longest modulus             4,096 bits
-Long contexts               2
-lzp_bn queue depth          4
-==========================  ==========
+===================================  ==========
+Field                                Value
+===================================  ==========
+bnmem words (``BnWords``)            512
+bnmem word width (``BnWordWidth``)   256 bits
+Region size (``BnRegionWords``)      8 words
+Longest modulus (``LongMaxBits``)    4,096 bits
+Long contexts (``LongContexts``)     2
+lzp_bn queue (``BnQueueDepth``)      4 instructions
+Products in flight in lzp_bn_feed    4
+Long instructions outstanding        8, counted by the sequencer
+===================================  ==========
+
+Ports Between the Units
+-----------------------
+
+The long path adds the connections in the table below, all inside
+``lzp_top``. Each request is a valid and ready pair unless the table says
+otherwise.
+
+================================  =====================  ==========================================
+Connection                        Direction              Content
+================================  =====================  ==========================================
+Long instructions                 lzp_seq to lzp_bn      ``lzp_bn_req_t``: operation, context,
+                                                         regions a, b and d, word count n or n + 1,
+                                                         modulus words s, bit index, bit mode
+Long responses                    lzp_bn to lzp_seq      ``lzp_bn_rsp_t``: operation and flags, one
+                                                         valid pulse per instruction, in order,
+                                                         with no ready
+Idle                              lzp_bn to lzp_seq      queue empty, no stream, product or scrub
+Flush, scrub request              lzp_seq to lzp_bn      level and one-cycle pulse, section Stops
+                                                         and Scrub
+Scrub busy, error                 lzp_bn to lzp_seq      levels, section Stops and Scrub
+Long mode                         lzp_bn to lzp_gfpmul   ``lzp_lm_req_t`` and ``lzp_lm_rsp_t``,
+                                                         section Long Mode
+Long transfers                    lzp_seq to lzp_dma     DM_LLOAD and DM_LSTORE, with the
+                                                         descriptor pointer, the region and the
+                                                         length source in the immediate
+Blinding word                     lzp_seq to lzp_rand    RN_LWORD, with the region in the
+                                                         immediate
+Transfer port                     lzp_dma and lzp_rand   ``lzp_bn_dma_req_t``: write, word address,
+                                  to lzp_bn              tag, 256-bit data. A read returns
+                                                         ``lzp_bn_dma_rsp_t`` (tag and data) in the
+                                                         cycle after its grant, with no ready
+Span tag port                     lzp_dma to lzp_bn      tied off in ``lzp_top``
+================================  =====================  ==========================================
+
+``lzp_dma`` and ``lzp_rand`` share the transfer port without an arbiter.
+``lzp_top`` passes the request of ``lzp_rand`` when it is valid and holds the
+ready of ``lzp_dma`` low meanwhile. The programs never draw the blinding word
+while a transfer is outstanding, so the two never meet.
+
+The span tag port returns the OR of the tags of a span of words in one
+cycle. ``lzp_dma`` has no port for it, so a long store reads the tags through
+the transfer port instead (section Transfers and Blinding Word).
 
 Operand Memory
 --------------
@@ -445,8 +501,11 @@ bnmem holds 512 words of 256 bits (128 Kibit) in two banks of 256 words. Each
 bank is one fakeram7_256x256 behind ``lzp_ram_1rw``, with one read or one
 write a cycle. Bank 0 holds regions 0 to 31 and bank 1 regions 32 to 63. A
 region is 8 words (2,048 bits), so a 4,096-bit operand takes two adjacent
-regions. The map of each program is given in the interface specification,
-section Operand Memory.
+regions. The map of both programs, including TMP at regions 60 to 62 and the
+low half of the split blinding product at regions 24 to 26, is given in the
+interface specification, section Operand Memory. The sequencer names unused
+region fields of a long instruction as region 20, which the map leaves free,
+so that they never meet a product's regions in the hazard check.
 
 Each word has two flops beside the macro, its secret tag and a written bit.
 A word whose written bit is clear reads as zero. ``rst_ni`` clears every tag
@@ -455,29 +514,45 @@ although the macros keep their contents. The macros are not scrubbed after
 reset, because 256 writes a bank do not fit in the 256 cycles that
 SCRUB_DONE allows.
 
-The bank ports are granted in a fixed order: multiplier result writes,
-multiplier operand reads, ``lzp_bn``'s own operations, then ``lzp_dma``. The
-programs never overlap a transfer with long arithmetic, so the grant pattern
-depends on the instruction sequence only. A long product reads B words in at
-most half of its cycles, and its A words and result words fit in the others,
-so one context never waits on a bank. The two contexts of an
-interleaved pair (later stage) keep their operands in different banks.
+Each bank grants one access a cycle to the first requesting port in the
+order below.
+
+1. Scrub.
+2. Product operand fetches (B chunks, and A words that miss the feed's
+   cache).
+3. Prefetches of A, then product result writes. A prefetch goes ahead of a
+   result write in its bank.
+4. Streams of ``lzp_bn_exec`` (writes, then reads of a, then reads of b).
+5. The transfer port.
+
+The plan put the result writes ahead of the operand reads. The fetches go
+first as built because the long-mode port has no stall on a fetch, and the
+results wait in a buffer of four chunks instead. A fetch that still finds
+its bank taken (by the scrub, or an A miss in the bank that B is read from)
+raises ``error_o`` of ``lzp_bn``, which ends the job with FAULT. The feed
+keeps two words of A per product, and no test has reached this error. A
+stream that runs beside a product waits on the banks that the product
+takes, so its time depends on the products in flight, which depend on the
+instruction sequence only. The programs never overlap a transfer with long
+arithmetic, so the transfer port is granted at once unless the scrub runs.
 
 Long-Integer Unit
 -----------------
 
 ``lzp_bn`` executes long instructions in order from a queue of four entries.
 The sequencer issues a long instruction when the queue has room. The head of
-the queue waits while one of its regions is the destination of a product
-still in the multiplier, so dependent work never reads a stale word, and
-independent work runs beside a product. Flags of a check reach the sequencer
-as latched flags, as the short units' flags do.
+the queue waits while it would read or write the destination of a product
+still in the feed, or write one of that product's operands. The check takes
+three regions for each of a, b and d of the head, whatever its length. LWSEL, LMULW and LBIT also wait while a
+product writes into the cursor's exponent area (three regions) or its table
+(32 regions). Independent work runs beside a product, and the flags of a
+check reach the sequencer as latched flags, as the short units' flags do.
 
 The operations are listed in the table below. n is the word count of the
 context, ceil(s/4) words of 256 bits, or n + 1 where the instruction selects
-the blinded-exponent length. An operation takes one cycle for each access to
-the busier of the two banks, plus six cycles of pipeline, so its time is
-fixed by n and by the placement of its operands, never by the data.
+the blinded-exponent length. A stream makes one access to each bank a cycle,
+so its time is set by n and by the banks of its operands, never by the
+data.
 
 ===========  ==============================================  ====================
 Operation    Function                                        bnmem accesses
@@ -487,78 +562,61 @@ LSET         d = 2^k, k from an immediate or a length        n writes
 LZERO        flag a = 0                                      n reads
 LRANGE       flags for bit 0 set, bit k - 1 set, and no      n reads
              bit at or above k
-LCMP         flag a < b                                      2n reads
+LCMP         flag a < b, flag a = b                          2n reads
 LADD, LSUB   d = a + b, d = a - b, carry or borrow flag      2n reads, n writes
-LCSUB        d = a - m when a >= m, else a                   2n reads, n writes
-LDBL         d = 2a mod m, for a < m                         2n reads, n writes
-LCUR         set the cursor to an exponent area, window or   none
-             bit mode, top position
+LCSUB        d = a - b when a >= b, else a                   4n reads, n writes
+LDBL         d = 2a mod b, for a < b                         4n reads, n writes
+LCUR         set the cursor to an exponent area, a table,    none
+             window or bit mode and a top position
 LWSEL        d = T[w] for the cursor's window w, step        n + 1 reads, n writes
 LBIT         cursor bit to a sequencer flag, step            1 read
-LMODLD       area to a modulus context, then -m^-1 mod       n reads, then 64
-             2^64                                            cycles
-LMUL, LSQR   Montgomery product a*b or a*a to d              multiplier feed
-LMULW        Montgomery product a*T[w], cursor window, step  multiplier feed
-LPMUL        plain product a*b to d                          multiplier feed
+LMODLD       area to a modulus context with its -m^-1 mod    1 read, 64 cycles,
+             2^64                                            n reads
+LMUL, LSQR   Montgomery product a*b or a*a to d              product feed
+LMULW        Montgomery product a*T[w], cursor window, step  1 read, product feed
+LPMUL        plain product a*b to d                          product feed
 ===========  ==============================================  ====================
 
-LCSUB and LDBL take m from the context's modulus buffer, not from bnmem. They
-make two passes over a, a compare from the top word and then a subtraction
-of m or of zero from the bottom word, so both cases take the same time and
-always write d.
+LCSUB and LDBL read the modulus from bnmem as their operand b. The plan took
+it from the multiplier's modulus buffer, but that buffer has no read port. Each makes
+two passes over a and b. The first forms a - b (or 2a - b) from the bottom
+word and keeps its borrow, and the second subtracts b or zero, so both cases
+take the same time and always write d. The programs use LDBL only, with b
+the modulus area M.
+
+LMODLD reads the low word of m, forms -m^-1 mod 2^64 one bit a cycle in 64
+cycles, sends it with the length s as LM_CONTEXT, and then streams the n
+words of m to the multiplier as LM_MODULUS chunks.
 
 The exponent cursor holds, per context, the exponent area, the table base
-region and a position. In window mode it reads four exponent bits and forms
-the table address as the table base plus two regions per window value, so
-the window value never leaves ``lzp_bn``. In bit mode it passes one bit to
-the sequencer as a public flag for MODEXP_PUB. A bit-mode read of a tagged
-exponent word ends the job with FAULT, so a secret exponent bit never reaches
-the sequencer.
+region, a bit position and the mode. In window mode it reads four exponent
+bits and forms the table address as the table base plus two regions per
+window value, so the window value never leaves ``lzp_bn``. In bit mode it
+passes one bit to the sequencer as a flag for MODEXP_PUB.
 
-For a product, ``lzp_bn`` reads the 256-bit words of A and hands the
-multiplier one 64-bit word a_i at a time, reads the B word of each a_i*B row,
-and writes the result words that the multiplier returns. The result tag is
-set as section Secret Tags gives.
+For a product, ``lzp_bn_feed`` takes the command into one of four slots and
+prefetches the 256-bit words of A into two cache words per slot. It hands
+the multiplier one 64-bit word a_i at a time, reads the B chunk of each row
+in the cycle after the multiplier asks for it, and writes the result chunks
+through a buffer of four. The result tag is set as section Secret Tags
+gives.
 
 Long Montgomery Products
 ------------------------
 
-The long mode of ``lzp_gfpmul`` forms one 64 x 256 row a cycle on the four
-64x64 multipliers, as the short mode does. For each word a_i of A it forms
-ceil(s/4) rows of a_i*B and ceil(s/4) rows of q_i*N, with the accumulator of
-s + 2 words in registers (CIOS). N comes from the modulus buffer of 4,096
-bits in flops, loaded once per job by LMODLD. The buffer is one context of up
-to 4,096 bits, or two contexts of up to 2,048 bits each, and each context has
-its own -m^-1 mod 2^64 and its own tag. The accumulator is split the same
-way.
+The long mode of ``lzp_gfpmul`` is described as built in section Long Mode,
+with the periods and drains measured by ``make test-gfpmul-long``. A lone
+product's first result chunk leaves 140, 523 and 2,059 cycles after its
+accept at s = 16, 32 and 64, and its other chunks follow one a cycle. The
+lone times at other word counts have not been measured.
 
-A product holds the multiplier for C(s) = 2s*ceil(s/4) cycles. The next
-quotient digit is ready about six cycles after the previous reduction row,
-so a lone product takes max(2*ceil(s/4), 8) cycles per word of A and reaches
-C(s) only from s = 16. A product of the other context is accepted while one
-drains or waits on its quotient, through the row-slot reservation register
-of the short mode, so two interleaved products keep the multiplier busy from
-s = 8. A chain of dependent products in one context pays the drain each time
-(carry resolve, the conditional subtraction and the result write, planned at
-25 cycles). Squarings are products with A = B. The final subtraction is
-always computed.
-
-A plain product has no reduction rows. A of a words times B of s words takes
-a*ceil(s/4) cycles and returns a + s words. The blinding product r*(m - 1)
-has a = 1.
-
-The lone-product times at common word counts are listed in the table below.
-
-=====  ========  ==============  =====================================
-s      C(s)      Lone product    Note
-=====  ========  ==============  =====================================
-4      8         57              quotient-bound
-8      32        89              quotient-bound, 32 a product in a pair
-16     128       153
-32     512       537
-48     1,152     1,177
-64     2,048     2,073
-=====  ========  ==============  =====================================
+The plan loaded the modulus buffer once per job. As built, MODEXP with PRIME
+set above 2,048 bits loads it three times, because the plain mode takes the
+length of B from its context and allows at most 32 words. The context is
+loaded at the full length, cut to 32 words for the two halves of the
+blinding product, and loaded at the full length again. A plain product has
+at most 16 result chunks, the limit of the chunk index of the long-mode
+port, so neither half exceeds it.
 
 Long Microinstructions
 ----------------------
@@ -568,10 +626,8 @@ an ``lzp_bn`` operation, bit 0 of ctx names the long context, la, lb and ld
 name the regions of a, b and d, and lbit sets the cursor's bit mode. The
 index of the request is taken from the length registers of the context or
 from the immediate, as cond selects. Its word counts are n and s, or n + 1
-and s where csel is 1, and 8 and 32 where csel is 2. The multiplier takes the
-length of a plain product's B from its context and allows at most 32 words,
-so above 2,048 bits the context is cut to 32 words for the blinding products.
-The index sources are listed in the table below.
+and s where csel is 1, and 8 and 32 where csel is 2. The index sources are
+listed in the table below.
 
 ==============  ====================================================
 Source          Index
@@ -584,30 +640,31 @@ LxExpTop        exp_bits - 1 (top of the cursor in bit mode)
 LxWindowTop     4(W - 1) (top of the cursor in window mode)
 ==============  ====================================================
 
-The length registers of both contexts are loaded from the descriptor when the
-job is accepted: mod_bits, s = ceil(mod_bits/64), n = ceil(s/4), exp_bits, the
-window count W and the doubling count 64s - mod_bits + 1. W counts the
-mod_bits + 64 bits of the blinded exponent for MODEXP with PRIME set, and the
-exp_bits bits of e otherwise. The loop count sources LcWindows1 (W - 1),
-LcExpBits1 (exp_bits - 1), LcDoublings and LcModWords (s) read the context of
-the loop instruction, and LcLeft takes the running loop's remaining count, so
-that MODEXP_PUB's main loop takes over where its leading-zero loop left. Loop
-counts are 13 bits wide. The six squarings of R^2 and the 14 table products
-are written out in the ROM, which takes the same time as a counted loop
-because a loop end costs no cycle.
+``lzp_seq_length`` loads the length registers of both contexts from the
+descriptor when the job is accepted: mod_bits, s = ceil(mod_bits/64),
+n = ceil(s/4), exp_bits, the window count W and the doubling count
+64s - mod_bits + 1. W counts the mod_bits + 64 bits of the blinded exponent
+for MODEXP with PRIME set, and the exp_bits bits of e otherwise. The loop
+count sources LcWindows1 (W - 1), LcExpBits1 (exp_bits - 1), LcDoublings and
+LcModWords (s) read the context of the loop instruction, and LcLeft takes
+the running loop's remaining count, so that MODEXP_PUB's main loop takes
+over where its leading-zero loop left. Loop counts are 13 bits wide. The six
+squarings of R^2 and the 14 table products are written out in the ROM, which
+takes the same time as a counted loop because a loop end costs no cycle.
 
 The length check runs with the opcode check at admission. A long opcode skips
 the curve and slot checks, and a job with 256 <= mod_bits <= 4,096 and
 1 <= exp_bits <= mod_bits passes, so a refused job executes nothing.
 
-A long instruction is issued from the fetch stage when ``lzp_bn`` has room.
-It waits until no transfer or draw is outstanding, and a transfer or draw of
-a long job waits until ``lzp_bn`` is idle with no response outstanding, so a
-load is complete before its operand is read and a store reads finished
-words. A product (LMUL, LSQR, LMULW, LPMUL) is only issued to an idle unit.
-This costs a few cycles a product, because the products of a program depend
-on each other, and it bounds the work left at a stop to one product. LMODLD
-follows the same rule, so a context never changes under a product.
+A long instruction is issued from the fetch stage when ``lzp_bn`` has room
+and fewer than eight long instructions are outstanding. It waits until no
+transfer or draw is outstanding, and a transfer or draw of a long job waits
+until ``lzp_bn`` is idle with no response outstanding, so a load is complete
+before its operand is read and a store reads finished words. A product
+(LMUL, LSQR, LMULW, LPMUL) and LMODLD are only issued to an idle unit. This
+costs a few cycles a product, because the products of a program depend on
+each other, and it bounds the work left at a stop to one product. It also
+keeps a context from changing under a product.
 
 Every long instruction answers once, in order. An instruction with fl set
 latches the flags of its response as a short unit's flags are latched, and a
@@ -619,7 +676,7 @@ Condition       LRANGE           LCMP, LZERO        LBIT
 ==============  ===============  =================  ================
 CdZero          bit 0 set        a = 0 (LZERO)      cursor bit set
 CdLess          bit k - 1 set    a < b (LCMP)
-CdEqual         no bit above k
+CdEqual         no bit above k   a = b (LCMP)
 ==============  ===============  =================  ================
 
 CdPrime is true for MODEXP with PRIME set, CdModexp for MODEXP and CdWide
@@ -632,11 +689,14 @@ Transfers and Blinding Word
 ---------------------------
 
 ``lzp_dma`` moves a long operand in one INCR burst of 1 to 33 beats, split at
-a 4 KiB boundary. Long loads take entries of the load queue. They count
-against the read limit and answer in request order with the short loads.
-Each long transfer gets one response, which writes no register and carries
-the error flag of a failed load or a refused store. The words pass through
-``lzp_dma_bn``, which owns the DMA side of the bnmem transfer port.
+a 4 KiB boundary. The read engine issues the part below the boundary first
+and the rest from the boundary, and the write engine does the same with its
+AW and W beats, so ``lzp_dma_bn`` always sees the beats in address order.
+Long loads take entries of the load queue. They count against the read
+limit and answer in request order with the short loads. Each long transfer
+gets one response, which writes no register and carries the error flag of a
+failed load or a refused store. The length comes from mod_bits or, for e,
+from exp_bits.
 
 A load cuts the byte stream of its burst into 32-byte words. A big-endian
 operand has its short top word first and a little-endian operand has it
@@ -647,10 +707,19 @@ the bytes outside the operand cleared, and every second beat completes a
 word. The word is byte-reversed for a big-endian operand and written to
 region * 8 + j, ascending for a little-endian operand and descending for a
 big-endian one. The whole area of ceil(L/32) words is written, and the top
-word is zero above the length. A little-endian top word that ends past the
-burst is closed by up to two zero beats while RREADY is low. RREADY also
-stays low while a finished word waits for its bank, which stalls the R
-channel whenever bnmem does not grant the transfer port.
+word is zero above the length. RREADY stays low while a finished word waits
+for its bank.
+
+A little-endian top word that ends past the burst is closed by up to two
+zero beats after the last R beat. A big-endian load of the same placement
+ends with its last R beat, so a load whose length is not a multiple of 32
+bytes can take up to two cycles longer with IN_BIG clear than with it set.
+A store of such a length has a different first beat index in the two byte
+orders, and its first W beat comes one cycle later for each step that index
+is lower, so OUT_BIG can move the store by up to two cycles as well.
+The interface specification requires that neither flag changes a job's
+count. Both differences were found by reading the RTL and have not been
+measured.
 
 A store reads its words twice, because ``lzp_dma`` reaches the tags only
 through the transfer port. The first pass starts once the load queue is
@@ -667,41 +736,37 @@ the job waits for its B responses in the drain.
 
 ``lzp_rand`` writes the blinding word of MODEXP, one entropy word taken
 unchanged, into bits [63:0] of word 0 of region RW, with the rest of the word
-zero. ENT_TIMEOUT and the stop rules apply as to every draw.
-
-The sequencer sends the draw as RN_LWORD with the region in its immediate.
-The word goes to bnmem through the transfer port of ``lzp_bn``, which
-``lzp_rand`` shares with ``lzp_dma``, and its write waits while the port is
-not granted. The entropy timer runs only while the draw waits for a word, so
-a wait for the port never gives ENTROPY_ERROR. A stop that arrives after the
-word was taken lets the write finish, as a stop after the word of RN_BLIND
-lets the blinded scalar finish. ``lzp_rand`` then answers the sequencer as
-for RN_BLIND, with no register write. After a timeout it answers with the
-error flag set and writes nothing.
+zero. ENT_TIMEOUT and the stop rules apply as to every draw. The sequencer
+sends the draw as RN_LWORD with the region in its immediate, and the write
+waits while the transfer port is not granted. The entropy timer runs only
+while the draw waits for a word, so a wait for the port never gives
+ENTROPY_ERROR. A stop that arrives after the word was taken lets the write
+finish, as a stop after the word of RN_BLIND lets the blinded scalar finish.
+``lzp_rand`` then answers the sequencer as for RN_BLIND, with no register
+write. After a timeout it answers with the error flag set and writes nothing.
 
 The word is written with its secret tag clear. The first stage has no source
 of tags, and a tagged r would tag EB and, through its windows, the result,
-whose store would then be refused with FAULT. r protects the
-exponent during the job only and is not a key, and the scrub at the end of
-the job clears it with the rest of bnmem.
+whose store would then be refused with FAULT. r protects the exponent during
+the job only and is not a key, and the scrub at the end of the job clears it
+with the rest of bnmem.
 
 Per-Job Constants
 -----------------
 
-LMODLD computes -m^-1 mod 2^64 from the low word of m, one bit a cycle in 64
-cycles, by the method of curve load. R mod m is formed from 2^(mod_bits - 1),
-which is below m, by 64s - mod_bits + 1 doublings mod m. R^2 mod m follows
-from R mod m by s doublings, which give 2^s*R mod m, and 6 Montgomery
-squarings, which raise 2^s to 2^(64s) = R. This is the k*2^j = 64s rule with
-k = s and j = 6, which holds for every s. At s = 32 the constants take about
-4,300 cycles, about 29 % of an RSA-2048 public job.
+R mod m is formed in T[0] from 2^(mod_bits - 1), which is below m, by
+64s - mod_bits + 1 doublings mod m. R^2 mod m follows in RR from R mod m by
+s doublings, which give 2^s*R mod m, and 6 Montgomery squarings, which raise
+2^s to 2^(64s) = R. This is the k*2^j = 64s rule with k = s and j = 6, which
+holds for every s. The plan puts the constants at about 4,300 cycles at
+s = 32, about 29 % of an RSA-2048 public job. This has not been measured.
 
 Program Flow
 ------------
 
-MODEXP runs the steps below. MODEXP_PUB runs the same steps without the
-blinding, with T[0] and T[1] only, and with the binary method of the
-interface specification in place of steps 8 and 9.
+MODEXP runs the steps below, in ``lzp_seq_rom_long``. MODEXP_PUB runs the
+same steps without the blinding, with T[0] and T[1] only, and with the binary
+method of the interface specification in place of steps 8 and 9.
 
 1. Admission with the opcode and length checks.
 2. Loads of b to B, m to M and e to E.
@@ -725,8 +790,12 @@ interface specification in place of steps 8 and 9.
 
 MODEXP forms 5W + 17 Montgomery products, with 6 for R^2, 1 for T[1], 14 for
 the table, 5(W - 1) for the windows and 1 for the conversion, plus one plain
-product with PRIME set, or two above 2,048 bits. MODEXP_PUB forms t + h + 6 products for an exponent
-of bit length t with h set bits, and 8 for e = 0.
+product with PRIME set, or two above 2,048 bits. MODEXP_PUB forms t + h + 6
+products for an exponent of bit length t with h set bits, and 8 for e = 0.
+
+The checks of step 3 are not the same in every program. MODEXP with PRIME set
+adds the LZERO of b, so the count of a job refused at checks 4 to 6 depends
+on the program and on PRIME as well as on the lengths.
 
 Secret Tags
 -----------
@@ -738,8 +807,15 @@ tagged exponent chose its operand. A context loaded from a tagged word is
 tagged. Only the release step of a later-stage program clears a tag, after
 its release check has passed, on the words it stores. A store of a tagged
 word is refused and ends the job with FAULT. The first stage has no source of
-tags. The unit test of ``lzp_bn`` drives its tagged write input, which the
-later stage connects to the key store, to exercise these rules.
+tags. The unit test of ``lzp_bn`` drives the tag input of the transfer port,
+which the later stage connects to the key store, to exercise these rules.
+
+The plan ended the job with FAULT when the cursor reads a bit of a tagged
+exponent word in bit mode. As built, ``lzp_bn`` answers LBIT with the error
+flag set and the bit flag clear, and MODEXP_PUB does not test the error flag,
+so the job goes on as if the bit were zero. No secret bit leaves the unit
+either way, and a first-stage job has no tagged exponent, so the two cannot
+be told apart at the ports.
 
 Stops and Scrub
 ---------------
@@ -747,12 +823,26 @@ Stops and Scrub
 A stop (abort, ring reset, halt, bus error, entropy timeout) is taken at the
 next instruction boundary. The sequencer issues nothing more, ``lzp_bn``
 drops queued instructions that have not started, the instruction in progress
-runs to its end (at most one product at s = 64, 2,073 cycles), a waiting draw
-is cancelled, and ``lzp_dma`` drains its transactions. The scrub then writes
-zero to one word of each bank a cycle for 256 cycles, clears the modulus
-buffer and the accumulators in one cycle, and clears every tag and written
-bit. The job is done within the 2,500 cycles that the interface
-specification allows, not counting the wait for AXI responses.
+runs to its end (at most one product), a waiting draw is cancelled when the
+job's ring is killed, and ``lzp_dma`` drains its transactions. The scrub then
+writes zero to one word of each bank a cycle for 256 cycles, clears every tag
+and written bit of bnmem, and clears the contexts and cursors of ``lzp_bn``.
+
+The scrub does not reach the multiplier. Its modulus buffer, its context
+tags and its accumulators keep their contents until the next job overwrites
+them, which departs from the interface specification, section Errors, Aborts
+and Resets. The long-mode port has no clear command. A product clears the
+accumulator words it uses when it is accepted and reads none it has not
+written, so no later job can read them through a product.
+
+The longest stop is one that arrives just after a product at s = 64 is
+issued. The product's first result chunk leaves 2,059 cycles after its
+accept (``make test-gfpmul-long``) and its 16 chunks follow one a cycle. The
+result writes, the drain and the scrub request add a few cycles and the
+scrub 256, so the job reports done about 2,350 cycles after the stop. This
+figure is counted from the RTL and has not been measured at the ports. It
+fits the 2,500 cycles of the interface specification, to which the record
+writer adds its own delay.
 
 The sequencer raises the flush of ``lzp_bn`` one cycle after the stop and
 holds it until the job ends. ``lzp_bn`` drops the head of its queue when the
@@ -761,10 +851,10 @@ next cycle if the flush is still high, except for a product that the
 multiplier takes in that cycle. Because a product is only issued to an idle
 unit, it starts in the cycle after its issue, which the registered flush can
 never meet. The drain waits for ``lzp_bn`` to be idle, and the scrub of bnmem
-is requested with the register-file scrub for every job with a long opcode.
-An error of ``lzp_bn`` (a product operand that found its bank taken) stops the
-job with FAULT. The error holds until reset, so only its rising edge counts,
-and every later job runs as usual.
+is requested with the register-file scrub for every job with a long opcode,
+including one refused for its lengths. An error of ``lzp_bn`` stops the job
+with FAULT. The error holds until reset, so only its rising edge counts, and
+every later job runs as usual.
 
 Long-Integer Budgets
 --------------------
@@ -774,9 +864,15 @@ counts, with a dependent product at its lone time (C(s) + 25 from s = 16) and
 the two CRT halves interleaved at C(s) each. The rest column holds R mod m
 and the doublings of R^2 mod m, -m^-1, the loads, the checks, the store and
 the scrub. R^2 mod m, the FULL_CHECK exponentiation and the drain are all
-counted. The requirements set no long-integer target, and measured figures
-will be added to the README with their make targets once the path is built.
-The first-stage jobs are listed in the table below.
+counted. The requirements set no long-integer target. The drains measured
+by ``make test-gfpmul-long`` are 15, 18 and 26 cycles at s = 16, 32 and 64.
+No total has been measured. The cases ``modexp_pub_<bits>`` and
+``modexp_<bits>`` of ``make test-top-long-int`` print the record and port
+count of every job, and ``make test-seq-modexp`` prints counts for its own
+model of the memory port, but no run of either is recorded here. The
+first-stage jobs are listed in the table below. The 4,096-bit PRIME row
+counts one plain product, where the RTL makes two and two more context loads
+(section Long Montgomery Products).
 
 =================================  ===========================  ===========  ================  ==========
 Job                                Products                     Rest         Planned total     At 384 MHz
