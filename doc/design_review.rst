@@ -17,8 +17,10 @@ running the design, which did not yet exist.
 
 The long-integer extension was checked the same way before its RTL, by
 working jobs through its plan against the requirements. Its findings are
-listed in section 3. The extension is specified and not built, so none of
-their covering tests exists or has run yet.
+listed in section 3. The first stage of the extension is now built. The
+tests that cover the first-stage part of a finding exist and are named in
+section 3, and this document does not record their results on the built
+RTL. The parts that belong to the later stage have no test yet.
 
 2. Findings
 ===========
@@ -156,8 +158,9 @@ with its reason in ``dv/top/known_issues.txt``.
 =========================================
 
 The findings on the long-integer extension are listed in the table below,
-with the fix taken into the specification and the test or run planned to
-cover each. Every covering test in this table is planned, and none has run.
+with the fix taken into the specification and the test or run that covers
+each as the project stands. Top-level cases of the long-integer programs run
+in ``make test-top-long-int``, outside ``make test`` and CI.
 
 .. list-table::
    :header-rows: 1
@@ -181,13 +184,11 @@ cover each. Every covering test in this table is planned, and none has run.
        exponentiated under a modulus from the descriptor. MODEXP reads no
        slot and takes its exponent from memory only. CURVE_LOAD over an entry
        that valid slots are bound to is refused.
-     - Planned, not run: top-level ``modexp_slot_ignored`` (MODEXP with
-       KEY_IN_SLOT set and a P-256 key in ``key_slot`` uses the exponent at
-       in2) in the first stage, and in the later stage
-       ``key_object_n_squared`` (the N^2 job on an EC slot and on an RSA span
-       ends with KEY_ERROR), ``key_object_other_curve`` (an EC scalar used on
-       another curve entry ends with KEY_ERROR) and
-       ``curve_load_bound_entry`` (CURVE_ERROR)
+     - First stage: top-level ``modexp_ignored_fields``, whose MODEXP and
+       MODEXP_PUB jobs set KEY_IN_SLOT and name a slot that holds a key
+       loaded through the key window, and are predicted from the exponent at
+       in2. The typed key objects and the refused CURVE_LOAD belong to the
+       later stage, and no test covers them yet.
    * - R11
      - Spans had no boundaries. A wrong public block or a span start off by
        one read words of two keys, failed the release check and zeroized both
@@ -198,10 +199,7 @@ cover each. Every covering test in this table is planned, and none has run.
        their head, and a span never wraps past slot 63. n is computed as p*q
        and e is taken from the key, so a descriptor mistake ends with
        KEY_ERROR and zeroizes nothing. H is taken from the longer of p and q.
-     - Planned for the later stage, not run: top-level ``span_bounds`` with a
-       span start off by one, a half-loaded span, a span past slot 63, a span
-       holding a slot of another ring and unequal lengths of p and q, each
-       against its specified status
+     - None yet. Spans belong to the later stage, which is not built.
    * - R12
      - Tags were lost on RSA_CRT intermediates. Values mod p are products and
        lost the tag, and the modulus buffer holding p had none, so one wrong
@@ -211,11 +209,16 @@ cover each. Every covering test in this table is planned, and none has run.
        operands, and only the release step clears one, after its check. The
        modulus buffer and the accumulators are scrubbed at the end of every
        long job and belong to the key-isolation proof.
-     - Planned, not run: the ``lzp_bn`` unit test of the tag rules through
-       its tagged write input in the first stage, and in the later stage a
-       planted bug that stores an intermediate region, which must end with
-       FAULT, and the key-isolation proof of ``make formal`` with the bnmem
-       and modulus-buffer tags at small sizes
+     - Tag rules in ``make test-bn``, through the tag input of the transfer
+       port: a tagged B of LMUL, tags from an exponent word through LWSEL and
+       LMULW (planted bug M35 is killed there), the error flag of LBIT on a
+       tagged word, and the bnmem scrub of every word and tag. Refused and
+       zeroed tagged stores in ``make test-dma`` (``long_store_tagged``,
+       ``long_tag_between_passes``). The RTL does not clear the multiplier's
+       modulus buffer, context tags or accumulators at the scrub
+       (Lanzhou-PKA Architecture, section Stops and Scrub), so that part of
+       the fix is not built. No key-isolation proof includes bnmem or the
+       modulus buffer yet.
    * - R13
      - RSA without CRT released its result unchecked. A fault that forces one
        window to zero gives b^(d - w*16^i), and about 512 faulted runs give d.
@@ -223,9 +226,8 @@ cover each. Every covering test in this table is planned, and none has run.
      - The RSA_PRIV key holds e, y^e = b is checked before the store, and the
        exponent is blinded as d + r*(e*d - 1). MODEXP, whose exponent the
        host holds, has no release check, as the specification states.
-     - Planned for the later stage, not run: top-level fault injection into
-       an RSA_PRIV and an RSA_CRT exponentiation, which must end with FAULT,
-       a zero output and the span zeroized
+     - None yet. RSA_PRIV and RSA_CRT belong to the later stage, which is
+       not built.
    * - R14
      - The budgets left out R^2 mod m, which takes about a quarter of an
        RSA-2048 public job where under 2 % had been assumed, the FULL_CHECK
@@ -234,6 +236,9 @@ cover each. Every covering test in this table is planned, and none has run.
      - The budget tables of Lanzhou-PKA Architecture, section Long-Integer
        Budgets, count all three. R^2 mod m is planned at about 29 % of an
        RSA-2048 public job.
-     - Planned, not run: cycle-count cases ``cycles_modexp_2048`` and
-       ``cycles_modexp_4096`` in ``make test-top-long``, with the measured
-       figures added to the README
+     - The drains of dependent products are measured by
+       ``make test-gfpmul-long``. No job total is measured against the
+       budgets. The top-level cases ``modexp_pub_<bits>`` and
+       ``modexp_<bits>`` print the record and port count of each job, and
+       ``make test-seq-modexp`` prints counts for its own model of the
+       memory port, but none of these is compared with a budget or recorded.
