@@ -63,6 +63,11 @@ below.
        ``make test-top-long``
    * - POINT_MUL without input checks
      - ``pmul_invalid_points``
+   * - Exponent taken from a key slot
+     - ``modexp_ignored_fields`` (first stage only)
+   * - Long-integer budgets
+     - No case checks a long count against the budgets.
+       ``modexp_pub_<bits>`` and ``modexp_<bits>`` print the counts.
 
 Ring Model Cases
 ================
@@ -870,12 +875,12 @@ Long-Integer Programs
 =====================
 
 The cases below test MODEXP_PUB and MODEXP (Lanzhou-PKA Interface
-Specification, section Long-Integer Programs) ahead of their RTL, and run in
-``make test-top-long-int``, not in ``make test`` or CI. The present build
-refuses both opcodes with BAD_OPCODE, and every case but
-``modexp_model_selfcheck`` fails on it at its first long-integer job. The
-model of ``dv/top/model/modexp.cpp`` predicts each job with GMP, and each
-result is checked again with OpenSSL's ``BN_mod_exp``. Every job is also
+Specification, section Long-Integer Programs) on the built first stage. They
+are listed by ``lzp_top_tb +list=long-int`` and ``+list=long-int-const`` and
+run in ``make test-top-long-int``, not in ``make test`` or CI. The cases
+were written before the RTL, and this plan does not record their results on
+it. The model of ``dv/top/model/modexp.cpp`` predicts each job with GMP, and
+each result is checked again with OpenSSL's ``BN_mod_exp``. Every job is also
 checked for its load and store bursts and strobes, a count of at least the
 256 cycles of the scrub, and one record count for the jobs of one class of
 the specification's cycle rules. The stimulus and expected values of each
@@ -910,7 +915,8 @@ with the questions on the specification that the cases raise.
    * - ``modexp_abort_product``, ``modexp_ring_reset_product``,
        ``modexp_rst_ni_product``, ``modexp_halt_product``
      - An abort, a ring reset, ``rst_ni`` and a halt during the products of
-       a long job: status and record (ABORTED within 2,500 cycles, or none),
+       a long job: status and record (ABORTED, with the record write
+       presented within 2,500 + 64 cycles of the abort's edge, or no record),
        no store, and the count of the job after.
    * - ``modexp_entropy``, ``modexp_blinding_words``
      - The blinding word: ENTROPY_ERROR, no draw where none is due, a late
@@ -927,14 +933,50 @@ with the questions on the specification that the cases raise.
        4 KiB.
    * - ``modexp_then_point_mul``
      - sect163k1 POINT_MUL after long jobs with its record and port counts
-       unchanged and at most 3,453 cycles.
+       unchanged and at most 3,453 cycles, the figure that
+       ``cycles_pmul_sect163k1`` measured in ``make test-top``.
    * - ``modexp_model_selfcheck``
      - The model against OpenSSL and the rules, and the checks on made-up
-       traffic with ten planted faults. Passes without the RTL.
+       traffic with ten planted faults. Needs no long-integer RTL.
    * - ``const_modexp_2048``, ``const_modexp_2048_prime``
      - MODEXP at 2,048 bits, PRIME clear and set, 200 jobs by default in
        ``make test-const-long-int`` and 2 in ``make test-top-long-int``:
        one record count and one port count.
+
+The parts of the long path that the ports do not show are tested by the unit
+tests in the table below. All of them are in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Checks
+   * - ``make test-bn``
+     - ``lzp_bn`` against GMP: every stream at every length and placement,
+       LSET and LRANGE, back-to-back instructions, transfers beside a
+       stream, the cursor in bit and window mode, LMODLD, LMUL and LSQR
+       through the feed against a model of the long-mode port, the tag rules
+       and the scrub of every word, tag and macro word.
+   * - ``make test-gfpmul-long``
+     - The long mode of ``lzp_gfpmul`` against GMP, both contexts, plain
+       products and the periods of section Long Mode of the architecture.
+   * - ``make test-dma``
+     - The long transfers against a model of the bnmem transfer port:
+       ``long_load_alignment``, ``long_store_alignment``,
+       ``long_page_cross``, ``long_mixed``, ``long_read_limit``,
+       ``long_bank_stall``, ``long_load_error``, ``long_store_error``,
+       ``long_store_tagged``, ``long_tag_between_passes``,
+       ``long_store_after_load``, ``long_withdraw`` and ``long_abort``.
+   * - ``make test-rand``
+     - RN_LWORD against a model of the transfer port's ready: the word in
+       every region, the draw order, a held write, and stops before, during
+       and after the entropy wait.
+   * - ``make test-seq-modexp``
+     - Both programs on the sequencer with ``lzp_bn`` and the multiplier as
+       RTL against GMP, with the transfers and the blinding word modelled at
+       the transfer port. ``SEQ_MODEXP_ARGS=+large=1`` runs MODEXP at 2,048
+       bits with PRIME and the 4,096-bit jobs, outside CI.
 
 Model Checks
 ============
