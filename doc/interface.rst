@@ -2110,10 +2110,10 @@ arrives, the sequencer issues no further instruction, the long instruction in
 progress runs to its end, and long instructions queued behind it are dropped.
 The longest is a product at s = 64. The job's drain and scrub then run, and
 the record write of a stopped job that writes a record is presented on AW
-(AWVALID high with ID 3) within 2,500 cycles of the edge of the stop plus the
-delay of the record writer. That delay is at most 64 cycles. The time in
-which the job's outstanding AXI transactions wait for their responses is not
-counted.
+(AWVALID high with ID 3) at most 2,500 cycles plus the delay of the record
+writer after the edge of the stop. That delay is at most 64 cycles. The time
+in which the job's outstanding AXI transactions wait for their responses is
+not counted.
 
 Every long-integer job ends with a scrub, whatever its status. The scrub
 writes zero to all 512 words of bnmem, to the multiplier's modulus buffer and
