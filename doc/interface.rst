@@ -2118,7 +2118,9 @@ not counted.
 Every long-integer job ends with a scrub, whatever its status. The scrub
 writes zero to all 512 words of bnmem, to the multiplier's modulus buffer and
 to its accumulators, and clears every secret tag. It takes 256 cycles, ends
-before the job's record is written, and is part of the job's cycle count. A
+before the job's record is written, and is part of the job's cycle count,
+except for a job refused at check 2, whose record keeps the count of 0 of
+section 12.4. A
 job stopped by a ring reset or a halt writes no record, and its scrub ends
 before the next job starts. No value of one job is therefore readable by
 another.
@@ -2161,8 +2163,10 @@ target for the long-integer programs, and the planned figures are given in
 Lanzhou-PKA Architecture, section Long-Integer Budgets.
 
 In this section the placement of a job means the addresses of its operands
-modulo 16 together with the operands that cross a 4 KiB boundary. Both enter
-the count, because a crossing splits a burst.
+modulo 16, the operands that cross a 4 KiB boundary, and the byte order set
+by IN_BIG and OUT_BIG. All three enter the count, because a crossing splits a
+burst and the byte order decides where the first and last beats of an operand
+fall in bnmem (up to two cycles for each operand).
 
 The count of a MODEXP job depends only on mod_bits, exp_bits, PRIME, the
 memory latency and the placement, with entropy words offered without wait.
@@ -2178,8 +2182,6 @@ placement. It does not depend on the values of b and m.
 A job that fails one of checks 4 to 6 of section 12.4 ends after a count
 that depends only on the program, PRIME, mod_bits, exp_bits, the check that
 failed, the memory latency and the placement.
-
-IN_BIG and OUT_BIG do not change the count of any long-integer job.
 
 The quiet window of section 2.4 runs from the job's first product, which
 follows its last operand load, to the result store.
