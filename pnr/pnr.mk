@@ -2,7 +2,7 @@
 # pnr.mk : units of the layout, their tops and the report
 # =============================================================================
 
-PNR_UNITS      := rf keystore curvetab host dma seq alu rand inv gfpmul gf2mul
+PNR_UNITS      := rf keystore curvetab bn host dma seq alu rand inv gfpmul gf2mul
 PNR_RTL_FILES   = $(RTL_FILES)
 
 pnr_top = $(if $(PNR_TOP_$(1)),$(PNR_TOP_$(1)),lzp_$(1))
