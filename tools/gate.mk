@@ -29,7 +29,7 @@ $(GATE_BIN): $(GATE_NETLIST) $(GATE_MACROS) $(TOP_SOURCES) $(TOP_HEADERS) dv/top
 	@mkdir -p $(GATE_BUILD)
 	/usr/bin/time -f '%e s %M KB' -o $(GATE_BUILD)/build.time \
 	  $(SIM) $(SIM_FLAGS) -Wno-PINNOTFOUND --top-module lzp_tb_top -Mdir $(GATE_BUILD)/obj -o lzp_gate_tb \
-	  -CFLAGS "-I$(CURDIR)/dv/top -I$(CURDIR)/dv/top/tb -I$(CURDIR)/sw" -LDFLAGS "-lcrypto" \
+	  $(TOP_CFLAGS) \
 	  rtl/lzp_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) dv/top/lzp_tb_top.sv \
 	  $(TOP_SOURCES) > $(GATE_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(GATE_BUILD)/build.log; exit 1; }
