@@ -1,5 +1,5 @@
 // =============================================================================
-// modexp.cpp : reference model of the long-integer programs MODEXP_PUB, MODEXP
+// modexp.cpp : reference model of MODEXP_PUB and MODEXP
 // =============================================================================
 
 #include "modexp.h"
@@ -14,7 +14,7 @@ namespace lzp {
 
 namespace {
 
-// BIGNUM and mpz_t through big-endian bytes
+// BIGNUM and mpz_t conversion
 void to_mpz(mpz_t out, const Bn& value) {
   int length = (value.bits() + 7) / 8;
   if (length == 0) {
@@ -41,18 +41,18 @@ bool crosses(uint64_t address, size_t length) { return long_bursts(address, leng
 // Descriptor
 // =============================================================================
 
-LongJob LongJob::from(const Descriptor& desc) {
+LongJob LongJob::from(const Descriptor& descriptor) {
   LongJob job;
-  job.opcode = desc.opcode;
-  job.in_big = desc.flags & FlagInBig;
-  job.out_big = desc.flags & FlagOutBig;
-  job.prime = desc.opcode == OpModexp && (desc.flags & FlagPrime);
-  job.mod_bits = desc.reserved[0] | desc.reserved[1] << 8;
-  job.exp_bits = desc.reserved[2] | desc.reserved[3] << 8;
-  job.base = desc.in[0];
-  job.modulus = desc.in[1];
-  job.exponent = desc.in[2];
-  job.out = desc.out[0];
+  job.opcode = descriptor.opcode;
+  job.in_big = descriptor.flags & FlagInBig;
+  job.out_big = descriptor.flags & FlagOutBig;
+  job.prime = descriptor.opcode == OpModexp && (descriptor.flags & FlagPrime);
+  job.mod_bits = descriptor.reserved[0] | descriptor.reserved[1] << 8;
+  job.exp_bits = descriptor.reserved[2] | descriptor.reserved[3] << 8;
+  job.base = descriptor.in[0];
+  job.modulus = descriptor.in[1];
+  job.exponent = descriptor.in[2];
+  job.out = descriptor.out[0];
   return job;
 }
 
@@ -78,11 +78,11 @@ std::string LongJob::describe() const {
   return result;
 }
 
-void set_long_lengths(Descriptor& desc, int mod_bits, int exp_bits) {
-  desc.reserved[0] = static_cast<uint8_t>(mod_bits);
-  desc.reserved[1] = static_cast<uint8_t>(mod_bits >> 8);
-  desc.reserved[2] = static_cast<uint8_t>(exp_bits);
-  desc.reserved[3] = static_cast<uint8_t>(exp_bits >> 8);
+void set_long_lengths(Descriptor& descriptor, int mod_bits, int exp_bits) {
+  descriptor.reserved[0] = static_cast<uint8_t>(mod_bits);
+  descriptor.reserved[1] = static_cast<uint8_t>(mod_bits >> 8);
+  descriptor.reserved[2] = static_cast<uint8_t>(exp_bits);
+  descriptor.reserved[3] = static_cast<uint8_t>(exp_bits >> 8);
 }
 
 // =============================================================================
@@ -97,8 +97,7 @@ std::vector<std::pair<uint64_t, uint64_t>> long_bursts(uint64_t address, size_t 
   return {{begin, boundary}, {boundary, end}};
 }
 
-std::pair<uint64_t, uint64_t> store_bytes(const std::pair<uint64_t, uint64_t>& burst, uint64_t address,
-                                          size_t length) {
+std::pair<uint64_t, uint64_t> store_bytes(const std::pair<uint64_t, uint64_t>& burst, uint64_t address, size_t length) {
   return {std::max(burst.first, address), std::min(burst.second, address + length)};
 }
 
@@ -122,7 +121,7 @@ Bn gmp_powm(const Bn& b, const Bn& E, const Bn& m) {
   to_mpz(base, b);
   to_mpz(exponent, E);
   to_mpz(modulus, m);
-  // 0^0 = 1 (section 12.2), which mpz_powm gives for any modulus above 1
+  // mpz_powm gives 0^0 = 1 for every modulus above 1
   mpz_powm(result, base, exponent, modulus);
   Bn value = from_mpz(result);
   mpz_clears(base, exponent, modulus, result, nullptr);
@@ -140,11 +139,11 @@ Bn gmp_next_prime(const Bn& start) {
 }
 
 // =============================================================================
-// Checks and cycle classes
+// Checks and count classes
 // =============================================================================
 
 int long_input_check(const LongJob& job, const Bn& b, const Bn& m, const Bn& e, std::string& reason) {
-  // 4. m odd, 2^(mod_bits - 1) <= m < 2^mod_bits
+  // modulus
   if (!BN_is_odd(m.get())) {
     reason = "modulus even";
     return 4;
@@ -157,7 +156,7 @@ int long_input_check(const LongJob& job, const Bn& b, const Bn& m, const Bn& e, 
     reason = "modulus not below 2^mod_bits";
     return 4;
   }
-  // 5. b < m, and b >= 1 for MODEXP with PRIME set
+  // base
   if (!(b < m)) {
     reason = "base not below the modulus";
     return 5;
@@ -166,7 +165,7 @@ int long_input_check(const LongJob& job, const Bn& b, const Bn& m, const Bn& e, 
     reason = "base zero with PRIME set";
     return 5;
   }
-  // 6. e < 2^exp_bits
+  // exponent
   if (e.bits() > job.exp_bits) {
     reason = "exponent not below 2^exp_bits";
     return 6;
@@ -182,8 +181,8 @@ std::string long_count_class(const LongJob& job, uint8_t status, int check, cons
                       std::to_string(crosses(job.exponent, job.le())) + std::to_string(crosses(job.out, job.lm()));
   const char* name = job.opcode == OpModexpPub ? "MODEXP_PUB" : job.prime ? "MODEXP PRIME" : "MODEXP";
   if (status == StOperandInvalid) {
-    std::snprintf(text, sizeof text, "%s mod_bits %d exp_bits %d refused at check %d", name, job.mod_bits,
-                  job.exp_bits, check);
+    std::snprintf(text, sizeof text, "%s mod_bits %d exp_bits %d refused at check %d", name, job.mod_bits, job.exp_bits,
+                  check);
     return text + where;
   }
   if (status != StOk) return "";
@@ -202,14 +201,14 @@ std::string long_count_class(const LongJob& job, uint8_t status, int check, cons
 // The programs
 // =============================================================================
 
-Expected Model::modexp(int ring, const Descriptor& desc, const MemoryReader& read) {
+Expected Model::modexp(int ring, const Descriptor& descriptor, const MemoryReader& read) {
   (void)ring;
   Expected expected;
-  LongJob job = LongJob::from(desc);
+  LongJob job = LongJob::from(descriptor);
   expected.note = job.describe();
   expected.entropy_words = 0;
 
-  // 1 and 2 read the descriptor only, and the job executes nothing
+  // lengths
   if (!job.lengths_ok()) {
     expected.status = StLengthError;
     expected.cycles = 0;
@@ -217,19 +216,20 @@ Expected Model::modexp(int ring, const Descriptor& desc, const MemoryReader& rea
     return expected;
   }
 
-  // 3. the loads in0, in1, in2
+  // operand loads
   const struct {
     const char* name;
     uint64_t address;
     int length;
-  } loads[] = {{"b (in0)", job.base, job.lm()}, {"m (in1)", job.modulus, job.lm()}, {"e (in2)", job.exponent, job.le()}};
+  } loads[] = {
+      {"b (in0)", job.base, job.lm()}, {"m (in1)", job.modulus, job.lm()}, {"e (in2)", job.exponent, job.le()}};
   for (const auto& load : loads)
     for (const auto& burst : long_bursts(load.address, load.length)) {
       int response = bus_response ? bus_response(burst.first, burst.second, false) : RespOkay;
       if (response >= RespSlvErr) {
         expected.status = StBusError;
-        expected.note += std::string("; load of ") + load.name + " answered " +
-                         (response == RespSlvErr ? "SLVERR" : "DECERR");
+        expected.note +=
+            std::string("; load of ") + load.name + " answered " + (response == RespSlvErr ? "SLVERR" : "DECERR");
         return expected;
       }
     }
@@ -241,7 +241,7 @@ Expected Model::modexp(int ring, const Descriptor& desc, const MemoryReader& rea
   Bn m = Bn::from_bytes(raw_m.data(), raw_m.size(), job.in_big);
   Bn e = Bn::from_bytes(raw_e.data(), raw_e.size(), job.in_big);
 
-  // 4 to 6. the input checks, before any draw or product
+  // input checks
   std::string reason;
   int check = long_input_check(job, b, m, e, reason);
   if (check) {
@@ -251,7 +251,7 @@ Expected Model::modexp(int ring, const Descriptor& desc, const MemoryReader& rea
     return expected;
   }
 
-  // the blinding word of MODEXP with PRIME set, one whole word
+  // blinding draw
   uint64_t r = 0;
   if (job.prime) {
     r = entropy.word(entropy_used);
@@ -263,7 +263,7 @@ Expected Model::modexp(int ring, const Descriptor& desc, const MemoryReader& rea
   Bn result = gmp_powm(b, long_exponent(job, m, e, r), m);
   expected.result = Point::at(result, Bn());
 
-  // 7. the store, one burst or two, with WSTRB on the result bytes only
+  // result store
   expected.write_ranges.emplace_back(job.out, job.out + job.lm());
   for (const auto& burst : long_bursts(job.out, job.lm())) {
     auto bytes = store_bytes(burst, job.out, job.lm());

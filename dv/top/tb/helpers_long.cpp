@@ -1,5 +1,5 @@
 // =============================================================================
-// helpers_long.cpp : operands, jobs and checks of the long-integer programs
+// helpers_long.cpp : long-integer operands, jobs and checks
 // =============================================================================
 
 #include "helpers_long.h"
@@ -18,7 +18,7 @@ namespace {
 int clamp_length(int length) { return std::max(1, std::min(length, 512)); }
 
 std::string job_name(const LongSubmitted& job) {
-  return job.spec.what.empty() ? lzp::LongJob::from(job.desc).describe() : job.spec.what;
+  return job.request.what.empty() ? lzp::LongJob::from(job.descriptor).describe() : job.request.what;
 }
 
 bool overlaps(uint64_t begin, uint64_t end, const std::pair<uint64_t, uint64_t>& range) {
@@ -27,7 +27,11 @@ bool overlaps(uint64_t begin, uint64_t end, const std::pair<uint64_t, uint64_t>&
 
 std::string range_text(uint64_t begin, uint64_t end) { return "[" + hex(begin) + ", " + hex(end) + ")"; }
 
-// The bursts of the three loads (b, m, e) and of the store.
+std::pair<uint64_t, uint64_t> write_burst(const WriteRecord& write) {
+  return {write.aw_address, write.aw_address + 16ull * (write.aw_len + 1)};
+}
+
+// load and store bursts
 struct Shapes {
   std::array<std::vector<std::pair<uint64_t, uint64_t>>, 3> loads;
   std::vector<std::pair<uint64_t, uint64_t>> store;
@@ -35,8 +39,8 @@ struct Shapes {
 
 Shapes shapes_of(const LongSubmitted& job) {
   Shapes shapes;
-  int lm = clamp_length(job.spec.lm());
-  int le = clamp_length(job.spec.le());
+  int lm = clamp_length(job.request.lm());
+  int le = clamp_length(job.request.le());
   shapes.loads[0] = lzp::long_bursts(job.address[0], lm);
   shapes.loads[1] = lzp::long_bursts(job.address[1], lm);
   shapes.loads[2] = lzp::long_bursts(job.address[2], le);
@@ -72,7 +76,7 @@ Bn random_modulus(Bench& bench, int bits) {
 Bn random_prime(Bench& bench, int bits) {
   for (;;) {
     Bn start = random_modulus(bench, bits);
-    BN_set_bit(start.get(), bits - 2);  // far enough below 2^bits for the next prime
+    BN_set_bit(start.get(), bits - 2);  // leaves room for the next prime
     Bn prime = lzp::gmp_next_prime(start);
     if (prime.bits() == bits) return prime;
   }
@@ -126,36 +130,36 @@ int long_plusarg(Bench& bench, const char* name, int fallback) {
   return std::atoi(match.c_str() + key.size() + 1);
 }
 
-LongSpec modexp_spec(uint8_t opcode, uint8_t flags, int mod_bits, int exp_bits, const Bn& b, const Bn& m,
-                     const Bn& e, const std::string& what) {
-  LongSpec spec;
-  spec.opcode = opcode;
-  spec.flags = flags;
-  spec.mod_bits = mod_bits;
-  spec.exp_bits = exp_bits;
-  spec.b = b;
-  spec.m = m;
-  spec.e = e;
-  spec.what = what;
-  return spec;
+LongRequest long_request(uint8_t opcode, uint8_t flags, int mod_bits, int exp_bits, const Bn& b, const Bn& m,
+                         const Bn& e, const std::string& what) {
+  LongRequest request;
+  request.opcode = opcode;
+  request.flags = flags;
+  request.mod_bits = mod_bits;
+  request.exp_bits = exp_bits;
+  request.b = b;
+  request.m = m;
+  request.e = e;
+  request.what = what;
+  return request;
 }
 
 // =============================================================================
 // Jobs
 // =============================================================================
 
-uint64_t long_wait_limit(const LongSpec& spec) {
-  int mod_bits = std::max(spec.mod_bits, lzp::LongModBitsMin);
+uint64_t long_wait_limit(const LongRequest& request) {
+  int mod_bits = std::max(request.mod_bits, lzp::LongModBitsMin);
   mod_bits = std::min(mod_bits, lzp::LongModBitsMax);
-  int exp_bits = std::max(1, std::min(spec.exp_bits, mod_bits));
+  int exp_bits = std::max(1, std::min(request.exp_bits, mod_bits));
   uint64_t s = (mod_bits + 63) / 64;
   uint64_t n = (s + 3) / 4;
   uint64_t product = std::max<uint64_t>(2 * n, 8) * s + 25;
   uint64_t products;
-  if (spec.opcode == lzp::OpModexpPub) {
+  if (request.opcode == lzp::OpModexpPub) {
     products = 2ull * exp_bits + 8;
   } else {
-    bool prime = spec.flags & lzp::FlagPrime;
+    bool prime = request.flags & lzp::FlagPrime;
     uint64_t k = prime ? mod_bits + 64 : exp_bits;
     products = 5 * ((k + 3) / 4) + 18;
   }
@@ -167,22 +171,22 @@ void long_watchdog(Bench& bench, uint64_t limit) {
   bench.cycle_limit = std::max<uint64_t>(bench.cycle_limit, bench.cycle() + limit + 200000);
 }
 
-LongSubmitted place_long(Bench& bench, const LongSpec& spec, const std::function<void(lzp::Descriptor&)>& edit) {
+LongSubmitted place_long(Bench& bench, const LongRequest& request, const DescriptorEdit& edit) {
   LongSubmitted job;
-  job.spec = spec;
-  bool in_big = spec.flags & lzp::FlagInBig;
-  int lengths[4] = {clamp_length(spec.lm()), clamp_length(spec.lm()), clamp_length(spec.le()),
-                    clamp_length(spec.lm())};
-  const Bn* values[3] = {&spec.b, &spec.m, &spec.e};
+  job.request = request;
+  bool in_big = request.flags & lzp::FlagInBig;
+  int lengths[4] = {clamp_length(request.lm()), clamp_length(request.lm()), clamp_length(request.le()),
+                    clamp_length(request.lm())};
+  const Bn* values[3] = {&request.b, &request.m, &request.e};
   for (int k = 0; k < 4; ++k) {
     std::vector<uint8_t> bytes(lengths[k], 0xEE);
     if (k < 3) {
       if ((values[k]->bits() + 7) / 8 > lengths[k])
-        fail("harness: operand " + std::to_string(k) + " of '" + spec.what + "' does not fit in " +
+        fail("harness: operand " + std::to_string(k) + " of '" + request.what + "' does not fit in " +
              std::to_string(lengths[k]) + " bytes");
       bytes = values[k]->bytes(lengths[k], in_big);
     }
-    const Place& place = spec.place[k];
+    const Place& place = request.place[k];
     if (place.across) {
       uint64_t region = bench.alloc(8192 + lengths[k]);
       job.address[k] = ((region >> 12) + 1) * 4096 - static_cast<uint64_t>(place.below);
@@ -192,34 +196,33 @@ LongSubmitted place_long(Bench& bench, const LongSpec& spec, const std::function
     bench.memory.write(job.address[k], bytes);
   }
 
-  job.desc.opcode = spec.opcode;
-  job.desc.flags = spec.flags;
-  lzp::set_long_lengths(job.desc, spec.mod_bits, spec.exp_bits);
-  for (int k = 0; k < 3; ++k) job.desc.in[k] = job.address[k];
-  job.desc.out[0] = job.address[3];
-  if (edit) edit(job.desc);
+  job.descriptor.opcode = request.opcode;
+  job.descriptor.flags = request.flags;
+  lzp::set_long_lengths(job.descriptor, request.mod_bits, request.exp_bits);
+  for (int k = 0; k < 3; ++k) job.descriptor.in[k] = job.address[k];
+  job.descriptor.out[0] = job.address[3];
+  if (edit) edit(job.descriptor);
   job.reads_from = bench.memory.read_log.size();
   job.writes_from = bench.memory.write_log.size();
   job.beats_from = bench.memory.write_beats.size();
   return job;
 }
 
-LongSubmitted submit_long(Bench& bench, int ring, const LongSpec& spec,
-                          const std::function<void(lzp::Descriptor&)>& edit) {
-  LongSubmitted job = place_long(bench, spec, edit);
+LongSubmitted submit_long(Bench& bench, int ring, const LongRequest& request, const DescriptorEdit& edit) {
+  LongSubmitted job = place_long(bench, request, edit);
   job.reads_from = bench.memory.read_log.size();
   job.writes_from = bench.memory.write_log.size();
   job.beats_from = bench.memory.write_beats.size();
-  bench.submit(ring, job.desc);
+  bench.submit(ring, job.descriptor);
   lzp::Expected& expected = bench.pending.back().expected;
-  if (!spec.what.empty()) expected.note = spec.what + ": " + expected.note;
+  if (!request.what.empty()) expected.note = request.what + ": " + expected.note;
   return job;
 }
 
-JobResult run_long(Bench& bench, int ring, const LongSpec& spec, const std::function<void(lzp::Descriptor&)>& edit) {
-  uint64_t limit = long_wait_limit(spec);
+JobResult run_long(Bench& bench, int ring, const LongRequest& request, const DescriptorEdit& edit) {
+  uint64_t limit = long_wait_limit(request);
   long_watchdog(bench, limit);
-  LongSubmitted job = submit_long(bench, ring, spec, edit);
+  LongSubmitted job = submit_long(bench, ring, request, edit);
   JobResult result = bench.wait_job(ring, limit);
   check_long(bench, job, result);
   return result;
@@ -229,9 +232,9 @@ JobResult run_long(Bench& bench, int ring, const LongSpec& spec, const std::func
 // Checks
 // =============================================================================
 
-void count_book_check(Bench& bench, const std::string& cls, uint32_t cycles, const std::string& where) {
+void count_book_check(Bench& bench, const std::string& count_class, uint32_t cycles, const std::string& where) {
   static std::map<std::string, std::pair<uint32_t, std::string>> book;
-  std::string key = cls + ", read latency " + std::to_string(bench.memory.read_latency) + " write latency " +
+  std::string key = count_class + ", read latency " + std::to_string(bench.memory.read_latency) + " write latency " +
                     std::to_string(bench.memory.write_latency);
   auto found = book.find(key);
   if (found == book.end()) {
@@ -240,42 +243,41 @@ void count_book_check(Bench& bench, const std::string& cls, uint32_t cycles, con
   }
   if (found->second.first != cycles)
     fail("count rule of section 12.11: " + where + " took " + std::to_string(cycles) + " cycles, but " +
-         found->second.second + " of the same class took " + std::to_string(found->second.first) + " (class: " +
-         key + ")");
+         found->second.second + " of the same class took " + std::to_string(found->second.first) + " (class: " + key +
+         ")");
 }
 
 void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result) {
   const lzp::Expected& expected = result.expected;
   const lzp::CompletionRecord& record = result.record;
-  const LongSpec& spec = job.spec;
-  lzp::LongJob long_job = lzp::LongJob::from(job.desc);
+  const LongRequest& request = job.request;
+  lzp::LongJob long_job = lzp::LongJob::from(job.descriptor);
   std::string where = "'" + job_name(job) + "'";
   uint8_t status = record.status;
   if (bench.verbose)
     std::printf("  long job %-60s %-16s record %9u port %9llu\n", job_name(job).substr(0, 60).c_str(),
                 lzp::status_name(status), record.cycles, static_cast<unsigned long long>(result.port_cycles()));
 
-  // the scrub of 256 cycles is part of every executed job's count
+  // scrub in the count
   bool executed = status != lzp::StBadOpcode && status != lzp::StLengthError && status != lzp::StDescError &&
                   !(status == lzp::StAborted && record.cycles == 0);
   if (executed && record.cycles < static_cast<uint32_t>(lzp::LongScrubCycles))
     fail(where + " ended " + lzp::status_name(status) + " after " + std::to_string(record.cycles) +
          " cycles, below the 256 cycles of the scrub that every long job's count includes");
 
-  // the result against OpenSSL, independent of the model's GMP
+  // result against OpenSSL
   if (status == lzp::StOk) {
-    Bn exponent = lzp::long_exponent(long_job, spec.m, spec.e, expected.blinding);
-    Bn reference = openssl_mod_exp(spec.b, exponent, spec.m);
-    if (!(reference == expected.result.x))
-      fail("harness: model (GMP) and OpenSSL disagree on " + where);
-    if (long_job.prime && spec.m_prime && !(openssl_mod_exp(spec.b, spec.e, spec.m) == reference))
+    Bn exponent = lzp::long_exponent(long_job, request.m, request.e, expected.blinding);
+    Bn reference = openssl_mod_exp(request.b, exponent, request.m);
+    if (!(reference == expected.result.x)) fail("harness: model (GMP) and OpenSSL disagree on " + where);
+    if (long_job.prime && request.m_prime && !(openssl_mod_exp(request.b, request.e, request.m) == reference))
       fail("harness: b^(e + r(m-1)) differs from b^e for a prime m in " + where);
-    auto raw = bench.memory.read(job.address[3], spec.lm());
+    auto raw = bench.memory.read(job.address[3], request.lm());
     Bn seen = Bn::from_bytes(raw.data(), raw.size(), long_job.out_big);
     if (!(seen == reference)) fail(where + ": result differs from OpenSSL's BN_mod_exp");
   }
 
-  // loads: exactly the operand bursts, in the order b, m, e
+  // load bursts and order
   Shapes shapes = shapes_of(job);
   bool load_error = false;
   for (const auto& operand : shapes.loads)
@@ -323,13 +325,13 @@ void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result)
            std::to_string(want.size()));
   }
 
-  // store: exactly the result bursts, strobes on the result bytes only
+  // store bursts and strobes
   std::vector<size_t> stores;
   for (size_t i = job.writes_from; i < bench.memory.write_log.size(); ++i) {
     const WriteRecord& write = bench.memory.write_log[i];
     if (write.id != 2) continue;
     bool ours = false;
-    for (const auto& burst : shapes.store) ours |= overlaps(write.aw_address, write.aw_address + 16ull * (write.aw_len + 1), burst);
+    for (const auto& burst : shapes.store) ours |= overlaps(write_burst(write).first, write_burst(write).second, burst);
     if (ours || job.alone) stores.push_back(i);
   }
   bool may_store = status == lzp::StOk || (status == lzp::StBusError && !load_error);
@@ -339,13 +341,13 @@ void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result)
   std::vector<std::pair<uint64_t, uint64_t>> seen_stores;
   for (size_t i : stores) {
     const WriteRecord& write = bench.memory.write_log[i];
-    std::pair<uint64_t, uint64_t> burst{write.aw_address, write.aw_address + 16ull * (write.aw_len + 1)};
+    std::pair<uint64_t, uint64_t> burst = write_burst(write);
     if (std::find(shapes.store.begin(), shapes.store.end(), burst) == shapes.store.end())
-      fail(where + ": result store burst " + range_text(burst.first, burst.second) + ", expected " +
-           range_text(shapes.store.front().first, shapes.store.front().second) +
-           (shapes.store.size() > 1 ? " and " + range_text(shapes.store.back().first, shapes.store.back().second)
-                                    : ""));
-    auto bytes = lzp::store_bytes(burst, job.address[3], spec.lm());
+      fail(
+          where + ": result store burst " + range_text(burst.first, burst.second) + ", expected " +
+          range_text(shapes.store.front().first, shapes.store.front().second) +
+          (shapes.store.size() > 1 ? " and " + range_text(shapes.store.back().first, shapes.store.back().second) : ""));
+    auto bytes = lzp::store_bytes(burst, job.address[3], request.lm());
     if (status == lzp::StOk && (write.begin != bytes.first || write.end != bytes.second))
       fail(where + ": result store " + range_text(burst.first, burst.second) + " strobes " +
            range_text(write.begin, write.end) + ", expected " + range_text(bytes.first, bytes.second));
@@ -358,7 +360,7 @@ void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result)
     fail(where + ": " + std::to_string(seen_stores.size()) + " result store bursts, expected " +
          std::to_string(shapes.store.size()));
 
-  // every W beat of the store, when the job ran alone
+  // W beat strobes
   if (status == lzp::StOk && job.alone) {
     std::vector<const WriteBeat*> beats;
     for (size_t i = job.beats_from; i < bench.memory.write_beats.size(); ++i)
@@ -366,14 +368,10 @@ void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result)
     size_t next = 0;
     for (size_t i : stores) {
       const WriteRecord& write = bench.memory.write_log[i];
-      auto bytes = lzp::store_bytes({write.aw_address, write.aw_address + 16ull * (write.aw_len + 1)},
-                                    job.address[3], spec.lm());
+      auto bytes = lzp::store_bytes(write_burst(write), job.address[3], request.lm());
       for (int beat = 0; beat <= write.aw_len; ++beat, ++next) {
         if (next >= beats.size()) fail(where + ": fewer W beats than the store's AWLEN gives");
-        uint64_t base = write.aw_address + 16ull * beat;
-        uint16_t strobe = 0;
-        for (int lane = 0; lane < 16; ++lane)
-          if (base + lane >= bytes.first && base + lane < bytes.second) strobe |= static_cast<uint16_t>(1u << lane);
+        uint16_t strobe = result_strobe(write.aw_address + 16ull * beat, bytes);
         if (beats[next]->strobe != strobe)
           fail(where + ": W beat " + std::to_string(beat) + " of the store at " + hex(write.aw_address) +
                " has WSTRB " + hex(beats[next]->strobe) + ", expected " + hex(strobe));
@@ -381,10 +379,34 @@ void check_long(Bench& bench, const LongSubmitted& job, const JobResult& result)
     }
   }
 
-  // the count of the job's class (section 12.11)
+  // count class
   if (!expected.count_class.empty() && status == expected.status)
     count_book_check(bench, expected.count_class, record.cycles, where);
 }
+
+uint16_t result_strobe(uint64_t beat_address, const std::pair<uint64_t, uint64_t>& bytes) {
+  uint16_t strobe = 0;
+  for (int lane = 0; lane < 16; ++lane)
+    if (beat_address + lane >= bytes.first && beat_address + lane < bytes.second)
+      strobe |= static_cast<uint16_t>(1u << lane);
+  return strobe;
+}
+
+void check_partial_result(const Bench& bench, const LongRequest& request, uint64_t out, uint64_t blinding) {
+  lzp::LongJob shape;
+  shape.prime = request.opcode == lzp::OpModexp && (request.flags & lzp::FlagPrime);
+  Bn value = openssl_mod_exp(request.b, lzp::long_exponent(shape, request.m, request.e, blinding), request.m);
+  auto want = value.bytes(request.lm(), request.flags & lzp::FlagOutBig);
+  auto seen = bench.memory.read(out, request.lm());
+  for (int i = 0; i < request.lm(); ++i)
+    if (seen[i] != 0xEE && seen[i] != want[i])
+      fail("'" + request.what + "': result byte " + std::to_string(i) + " is " + hex(seen[i]) +
+           ", neither its old value 0xee nor the result byte " + hex(want[i]));
+}
+
+// =============================================================================
+// Stops and entropy
+// =============================================================================
 
 bool loads_issued(const Bench& bench, const LongSubmitted& job) {
   Shapes shapes = shapes_of(job);
@@ -409,7 +431,7 @@ bool nothing_stored(const Bench& bench, const LongSubmitted& job) {
     const WriteRecord& write = bench.memory.write_log[i];
     if (write.id != 2) continue;
     for (const auto& burst : shapes.store)
-      if (overlaps(write.aw_address, write.aw_address + 16ull * (write.aw_len + 1), burst)) return false;
+      if (overlaps(write_burst(write).first, write_burst(write).second, burst)) return false;
   }
   return true;
 }

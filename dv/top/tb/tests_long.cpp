@@ -1,14 +1,6 @@
 // =============================================================================
-// tests_long.cpp : the long-integer programs MODEXP_PUB and MODEXP
+// tests_long.cpp : cases of MODEXP_PUB and MODEXP
 // =============================================================================
-
-// Written from the interface specification, section Long-Integer Programs
-// (section 12), and run by `make test-top-long-int`. Every job is predicted
-// by the model of dv/top/model/modexp.cpp (GMP) and every result is checked
-// again with OpenSSL's BN_mod_exp. A build without the first stage refuses
-// the opcodes with BAD_OPCODE, so every case here fails on it at its first
-// long-integer job. What each case expects is listed in dv/top/README.rst,
-// section Long-Integer Cases.
 
 #include "lzp_regs.h"
 
@@ -37,26 +29,24 @@ void long_boot(Bench& bench) {
   bench.setup_ring(0);
 }
 
-// A job and its status from the rule under test, which the model must agree with.
-JobResult run_rule(Bench& bench, int ring, const LongSpec& spec, uint8_t status,
-                   const std::function<void(lzp::Descriptor&)>& edit = nullptr) {
-  uint64_t limit = long_wait_limit(spec);
+// job whose model status must match the rule
+JobResult run_rule(Bench& bench, int ring, const LongRequest& request, uint8_t status,
+                   const DescriptorEdit& edit = nullptr) {
+  uint64_t limit = long_wait_limit(request);
   long_watchdog(bench, limit);
-  LongSubmitted job = submit_long(bench, ring, spec, edit);
+  LongSubmitted job = submit_long(bench, ring, request, edit);
   uint8_t predicted = bench.pending.back().expected.status;
   if (predicted != status)
-    fail("harness: the model predicts " + std::string(lzp::status_name(predicted)) + " for '" + spec.what +
+    fail("harness: the model predicts " + std::string(lzp::status_name(predicted)) + " for '" + request.what +
          "', the rule gives " + lzp::status_name(status));
   JobResult result = bench.wait_job(ring, limit);
   check_long(bench, job, result);
   return result;
 }
 
-std::string bits_text(int mod_bits, int exp_bits) {
-  return std::to_string(mod_bits) + "/" + std::to_string(exp_bits);
-}
+std::string bits_text(int mod_bits, int exp_bits) { return std::to_string(mod_bits) + "/" + std::to_string(exp_bits); }
 
-// the first record write into a ring's completion ring from a log position
+// first record write of a ring
 const WriteRecord* record_write(Bench& bench, int ring, size_t from) {
   for (size_t i = from; i < bench.memory.write_log.size(); ++i)
     if (bench.memory.write_log[i].id == 3 && in_cpl_ring(bench, ring, bench.memory.write_log[i]))
@@ -70,61 +60,61 @@ void erase_pending(Bench& bench, int ring) {
                       bench.pending.end());
 }
 
-// A MODEXP with PRIME of 256 bits at fixed offsets: the job the stop cases run
-// before and after a stop, whose count must not move.
-LongSpec probe_job(Bench& bench, const Bn& prime, const std::string& what) {
-  LongSpec spec = modexp_spec(OpModexp, FlagPrime | FlagOutBig, 256, 256, random_below(bench, prime, true), prime,
-                              random_exponent(bench, 256, false), what);
-  spec.m_prime = true;
-  spec.place = {Place::at(4), Place::at(9), Place::at(0), Place::at(7)};
-  return spec;
+// probe job around stops
+LongRequest probe_job(Bench& bench, const Bn& prime, const std::string& what) {
+  LongRequest request = long_request(OpModexp, FlagPrime | FlagOutBig, 256, 256, random_below(bench, prime, true),
+                                     prime, random_exponent(bench, 256, false), what);
+  request.m_prime = true;
+  request.place = {Place::at(4), Place::at(9), Place::at(0), Place::at(7)};
+  return request;
 }
 
 // =============================================================================
 // Results at each length
 // =============================================================================
 
-// MODEXP_PUB: e = 65537 aligned, a 64-bit e at odd offsets in big-endian, and
-// an e with leading zero bits under exp_bits with m and out across 4 KiB.
+// MODEXP_PUB at one length
 void pub_lengths(Bench& bench, int bits) {
   long_boot(bench);
   Bn m = random_modulus(bench, bits);
-  LongSpec a = modexp_spec(OpModexpPub, 0, bits, 17, random_below(bench, m, false), m, word(65537),
-                           "MODEXP_PUB " + bits_text(bits, 17) + " e = 65537, LE, aligned");
+  LongRequest a = long_request(OpModexpPub, 0, bits, 17, random_below(bench, m, false), m, word(65537),
+                               "MODEXP_PUB " + bits_text(bits, 17) + " e = 65537, LE, aligned");
   run_long(bench, 0, a);
 
   Bn m2 = random_modulus(bench, bits);
-  LongSpec b = modexp_spec(OpModexpPub, BothBig, bits, 64, random_below(bench, m2, false), m2,
-                           random_exponent(bench, 64, true), "MODEXP_PUB " + bits_text(bits, 64) + " BE, odd offsets");
+  LongRequest b =
+      long_request(OpModexpPub, BothBig, bits, 64, random_below(bench, m2, false), m2, random_exponent(bench, 64, true),
+                   "MODEXP_PUB " + bits_text(bits, 64) + " BE, odd offsets");
   b.place = {Place::at(3), Place::at(7), Place::at(13), Place::at(9)};
   run_long(bench, 0, b);
 
   int exp_bits = std::min(bits, 512);
   Bn m3 = random_modulus(bench, bits);
-  LongSpec c = modexp_spec(OpModexpPub, FlagOutBig, bits, exp_bits, random_below(bench, m3, false), m3,
-                           random_exponent(bench, exp_bits - 3, true),
-                           "MODEXP_PUB " + bits_text(bits, exp_bits) + " e of exp_bits - 3 bits, in LE, out BE, m "
-                           "and out across 4 KiB");
+  LongRequest c = long_request(OpModexpPub, FlagOutBig, bits, exp_bits, random_below(bench, m3, false), m3,
+                               random_exponent(bench, exp_bits - 3, true),
+                               "MODEXP_PUB " + bits_text(bits, exp_bits) +
+                                   " e of exp_bits - 3 bits, in LE, out BE, m "
+                                   "and out across 4 KiB");
   c.place = {Place::at(15), Place::across_page(c.lm() / 2 + 1), Place::at(1), Place::across_page(5)};
   run_long(bench, 0, c);
 }
 
-// MODEXP: PRIME clear with a random e (exp_bits = bits up to 2,048, else
-// 1,024), and PRIME set with a prime m, with b and e across 4 KiB.
+// MODEXP at one length
 void modexp_lengths(Bench& bench, int bits) {
   long_boot(bench);
   int exp_bits = bits <= 2048 ? bits : 1024;
   Bn m = random_modulus(bench, bits);
-  LongSpec a = modexp_spec(OpModexp, FlagInBig, bits, exp_bits, random_below(bench, m, false), m,
-                           random_exponent(bench, exp_bits, false),
-                           "MODEXP " + bits_text(bits, exp_bits) + " in BE, out LE, odd offsets");
+  LongRequest a = long_request(OpModexp, FlagInBig, bits, exp_bits, random_below(bench, m, false), m,
+                               random_exponent(bench, exp_bits, false),
+                               "MODEXP " + bits_text(bits, exp_bits) + " in BE, out LE, odd offsets");
   a.place = {Place::at(5), Place::at(11), Place::at(2), Place::at(14)};
   run_long(bench, 0, a);
 
   Bn prime = random_prime(bench, bits);
-  LongSpec b = modexp_spec(OpModexp, FlagPrime | FlagOutBig, bits, bits, random_below(bench, prime, true), prime,
-                           random_exponent(bench, bits, true),
-                           "MODEXP PRIME " + bits_text(bits, bits) + " prime m, in LE, out BE, b and e across 4 KiB");
+  LongRequest b =
+      long_request(OpModexp, FlagPrime | FlagOutBig, bits, bits, random_below(bench, prime, true), prime,
+                   random_exponent(bench, bits, true),
+                   "MODEXP PRIME " + bits_text(bits, bits) + " prime m, in LE, out BE, b and e across 4 KiB");
   b.m_prime = true;
   b.place = {Place::across_page(b.lm() - 4), Place::at(1), Place::across_page(7), Place::at(6)};
   run_long(bench, 0, b);
@@ -143,27 +133,27 @@ LZP_LONG_INT_TEST(modexp_2048, 3033) { modexp_lengths(bench, 2048); }
 LZP_LONG_INT_TEST(modexp_3072, 3034) { modexp_lengths(bench, 3072); }
 LZP_LONG_INT_TEST(modexp_4096, 3035) { modexp_lengths(bench, 4096); }
 
-// MODEXP at 4,096 bits with a random e of 4,096 bits, the longest PRIME-clear job.
+// longest job without PRIME
 LZP_LONG_INT_TEST(modexp_4096_exp_full, 3036) {
   long_boot(bench);
   Bn m = random_modulus(bench, 4096);
-  LongSpec spec = modexp_spec(OpModexp, BothBig, 4096, 4096, random_below(bench, m, false), m,
-                              random_exponent(bench, 4096, true), "MODEXP 4096/4096 BE, odd offsets");
-  spec.place = {Place::at(1), Place::at(15), Place::at(8), Place::at(3)};
-  run_long(bench, 0, spec);
+  LongRequest request = long_request(OpModexp, BothBig, 4096, 4096, random_below(bench, m, false), m,
+                                     random_exponent(bench, 4096, true), "MODEXP 4096/4096 BE, odd offsets");
+  request.place = {Place::at(1), Place::at(15), Place::at(8), Place::at(3)};
+  run_long(bench, 0, request);
 }
 
 // =============================================================================
 // Version, opcodes, lengths and input checks
 // =============================================================================
 
-// The header names the first stage, the reserved and unused opcodes complete
-// with BAD_OPCODE and a count of 0 without a load, and VERSION reads 0x00010100.
+// header, refused opcodes, VERSION
 LZP_LONG_INT_TEST(modexp_header_version, 3001) {
   std::string mismatches;
   auto same = [&](const char* name, uint64_t header, uint64_t harness) {
-    if (header != harness) mismatches += std::string(mismatches.empty() ? "" : ", ") + name + " " + hex(header) +
-                                         " in the header, " + hex(harness) + " in the specification";
+    if (header != harness)
+      mismatches += std::string(mismatches.empty() ? "" : ", ") + name + " " + hex(header) + " in the header, " +
+                    hex(harness) + " in the specification";
   };
   same("MODEXP_PUB", LZP_OP_MODEXP_PUB, lzp::OpModexpPub);
   same("MODEXP", LZP_OP_MODEXP, lzp::OpModexp);
@@ -174,9 +164,9 @@ LZP_LONG_INT_TEST(modexp_header_version, 3001) {
   same("mod_bits minimum", LZP_MOD_BITS_MIN, lzp::LongModBitsMin);
   same("mod_bits maximum", LZP_MOD_BITS_MAX, lzp::LongModBitsMax);
   same("longest operand", LZP_LONG_BYTES_MAX, 512);
-  lzp::Descriptor desc;
-  lzp::set_long_lengths(desc, 0x1234, 0x0ABC);
-  auto bytes = desc.encode();
+  lzp::Descriptor descriptor;
+  lzp::set_long_lengths(descriptor, 0x1234, 0x0ABC);
+  auto bytes = descriptor.encode();
   same("mod_bits field", bytes[LZP_DESC_MOD_BITS] | bytes[LZP_DESC_MOD_BITS + 1] << 8, 0x1234);
   same("exp_bits field", bytes[LZP_DESC_EXP_BITS] | bytes[LZP_DESC_EXP_BITS + 1] << 8, 0x0ABC);
   if (!mismatches.empty()) fail(mismatches);
@@ -184,56 +174,58 @@ LZP_LONG_INT_TEST(modexp_header_version, 3001) {
   long_boot(bench);
   Bn m = random_modulus(bench, 2048);
   for (int opcode : {0x00, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x10, 0x40, 0xFF}) {
-    LongSpec spec = modexp_spec(static_cast<uint8_t>(opcode), FlagPrime, 2048, 17, word(2), m, word(65537),
-                                "opcode " + hex(opcode) + " with valid long operands");
-    JobResult result = run_rule(bench, 0, spec, lzp::StBadOpcode);
+    LongRequest request = long_request(static_cast<uint8_t>(opcode), FlagPrime, 2048, 17, word(2), m, word(65537),
+                                       "opcode " + hex(opcode) + " with valid long operands");
+    JobResult result = run_rule(bench, 0, request, lzp::StBadOpcode);
     if (result.record.cycles != 0) fail("opcode " + hex(opcode) + " refused with a nonzero count");
   }
   bench.expect_read(reg::Version, lzp::VersionLongValue, "VERSION of a build with the first long-integer stage");
 }
 
-// LENGTH_ERROR for every length outside 256 <= mod_bits <= 4,096 and
-// 1 <= exp_bits <= mod_bits, with a count of 0, no load and no draw, also
-// with error ranges on the operands. The edges inside the limits compute.
+// lengths outside the limits
 LZP_LONG_INT_TEST(modexp_length_error, 3002) {
   long_boot(bench);
-  const std::pair<int, int> bad[] = {{0, 0},       {255, 17},    {255, 255},  {1, 1},       {4097, 17},
-                                     {8192, 1},    {65535, 65535}, {256, 0},  {256, 257},   {1024, 1025},
-                                     {4096, 4097}, {4096, 0},     {2048, 65535}};
+  const std::pair<int, int> bad[] = {{0, 0},       {255, 17},      {255, 255},   {1, 1},     {4097, 17},
+                                     {8192, 1},    {65535, 65535}, {256, 0},     {256, 257}, {1024, 1025},
+                                     {4096, 4097}, {4096, 0},      {2048, 65535}};
   for (uint8_t flags : {uint8_t(0), uint8_t(FlagPrime)})
     for (uint8_t opcode : {OpModexpPub, OpModexp})
       for (const auto& lengths : bad) {
-        LongSpec spec = modexp_spec(opcode, flags, lengths.first, lengths.second, word(2), word(3), word(1),
-                                    std::string(opcode == OpModexp ? "MODEXP" : "MODEXP_PUB") +
-                                        (flags ? " PRIME" : "") + " lengths " + bits_text(lengths.first, lengths.second));
-        JobResult result = run_rule(bench, 0, spec, lzp::StLengthError);
-        if (result.record.cycles != 0) fail("'" + spec.what + "' refused with a nonzero count");
+        LongRequest request =
+            long_request(opcode, flags, lengths.first, lengths.second, word(2), word(3), word(1),
+                         std::string(opcode == OpModexp ? "MODEXP" : "MODEXP_PUB") + (flags ? " PRIME" : "") +
+                             " lengths " + bits_text(lengths.first, lengths.second));
+        JobResult result = run_rule(bench, 0, request, lzp::StLengthError);
+        if (result.record.cycles != 0) fail("'" + request.what + "' refused with a nonzero count");
       }
 
-  // check 2 comes before the loads: a DECERR on every operand is never seen
-  LongSpec spec = modexp_spec(OpModexp, FlagPrime, 4096, 4097, word(2), word(3), word(1),
-                              "MODEXP PRIME lengths 4096/4097 with DECERR on b, m and e");
-  run_rule(bench, 0, spec, lzp::StLengthError, [&](lzp::Descriptor& desc) {
+  // length check before the loads
+  LongRequest request = long_request(OpModexp, FlagPrime, 4096, 4097, word(2), word(3), word(1),
+                                     "MODEXP PRIME lengths 4096/4097 with DECERR on b, m and e");
+  run_rule(bench, 0, request, lzp::StLengthError, [&](lzp::Descriptor& descriptor) {
     for (int k = 0; k < 3; ++k)
-      bench.memory.errors.push_back(ErrorRange{desc.in[k] & ~15ull, desc.in[k] + 600, lzp::RespDecErr, true, false});
+      bench.memory.errors.push_back(
+          ErrorRange{descriptor.in[k] & ~15ull, descriptor.in[k] + 600, lzp::RespDecErr, true, false});
   });
   bench.memory.errors.clear();
 
-  // the edges that pass
+  // edges inside the limits
   Bn m256 = random_modulus(bench, 256);
-  run_long(bench, 0, modexp_spec(OpModexpPub, 0, 256, 256, random_below(bench, m256, false), m256, word(3),
-                                 "MODEXP_PUB 256/256 e = 3"));
-  run_long(bench, 0, modexp_spec(OpModexp, 0, 256, 1, random_below(bench, m256, false), m256, word(1),
-                                 "MODEXP 256/1 e = 1"));
+  run_long(bench, 0,
+           long_request(OpModexpPub, 0, 256, 256, random_below(bench, m256, false), m256, word(3),
+                        "MODEXP_PUB 256/256 e = 3"));
+  run_long(bench, 0,
+           long_request(OpModexp, 0, 256, 1, random_below(bench, m256, false), m256, word(1), "MODEXP 256/1 e = 1"));
   Bn m4096 = random_modulus(bench, 4096);
-  run_long(bench, 0, modexp_spec(OpModexpPub, BothBig, 4096, 1, random_below(bench, m4096, false), m4096, word(1),
-                                 "MODEXP_PUB 4096/1 e = 1"));
-  run_long(bench, 0, modexp_spec(OpModexpPub, 0, 4096, 4096, random_below(bench, m4096, false), m4096, word(65537),
-                                 "MODEXP_PUB 4096/4096 e = 65537"));
+  run_long(bench, 0,
+           long_request(OpModexpPub, BothBig, 4096, 1, random_below(bench, m4096, false), m4096, word(1),
+                        "MODEXP_PUB 4096/1 e = 1"));
+  run_long(bench, 0,
+           long_request(OpModexpPub, 0, 4096, 4096, random_below(bench, m4096, false), m4096, word(65537),
+                        "MODEXP_PUB 4096/4096 e = 65537"));
 }
 
-// OPERAND_INVALID for each failing input of checks 4 to 6, for both programs,
-// with no draw, no product, no store, and one count per failed check.
+// refused inputs
 LZP_LONG_INT_TEST(modexp_operand_invalid, 3003) {
   long_boot(bench);
   Bn m = random_modulus(bench, 2048);
@@ -248,33 +240,32 @@ LZP_LONG_INT_TEST(modexp_operand_invalid, 3003) {
   for (const auto& program : programs) {
     auto job = [&](int mod_bits, int exp_bits, const Bn& b_value, const Bn& m_value, const Bn& e_value,
                    const std::string& what) {
-      LongSpec spec = modexp_spec(program.opcode, program.flags | FlagInBig, mod_bits, exp_bits, b_value, m_value,
-                                  e_value, std::string(program.name) + " " + bits_text(mod_bits, exp_bits) + ", " + what);
-      spec.place = {Place::at(3), Place::at(8), Place::at(1), Place::at(12)};
-      run_rule(bench, 0, spec, lzp::StOperandInvalid);
+      LongRequest request =
+          long_request(program.opcode, program.flags | FlagInBig, mod_bits, exp_bits, b_value, m_value, e_value,
+                       std::string(program.name) + " " + bits_text(mod_bits, exp_bits) + ", " + what);
+      request.place = {Place::at(3), Place::at(8), Place::at(1), Place::at(12)};
+      run_rule(bench, 0, request, lzp::StOperandInvalid);
     };
-    // check 4
+    // modulus
     job(2048, 2048, b, minus(m, 1), e, "m even");
     job(2048, 2048, b, random_modulus(bench, 2047), e, "m of 2,047 bits");
     job(2048, 2048, word(0), word(1), e, "m = 1");
     job(2047, 2047, b, m, word(5), "m of 2,048 bits under mod_bits 2,047");
     job(2047, 2047, b, random_modulus(bench, 2048), word(5), "another m of 2,048 bits under mod_bits 2,047");
-    // check 5
+    // base
     job(2048, 2048, m, m, e, "b = m");
     job(2048, 2048, plus(m, 1), m, e, "b = m + 1");
     job(2048, 2048, all_ones, m, e, "b = 2^2048 - 1");
     if (program.flags & FlagPrime) job(2048, 2048, word(0), m, e, "b = 0 with PRIME");
-    // check 6
+    // exponent
     job(2048, 2045, b, m, power_of_two(2045), "e = 2^2045 under exp_bits 2,045");
     job(2048, 2045, b, m, all_ones, "e = 2^2048 - 1 under exp_bits 2,045");
     job(2048, 17, b, m, word(0x20001), "e = 2^17 + 1 under exp_bits 17");
   }
 }
 
-// The order of checks 3 to 6: a job failing several checks takes the status
-// and the count of the first (section 12.11: the count of a refused job
-// depends on the check that failed), BUS_ERROR of a load before any input
-// check, LENGTH_ERROR before any load, BAD_OPCODE first.
+// A job that fails several checks must take the count of the job that fails
+// only the first of them, because a refused count depends on the check.
 LZP_LONG_INT_TEST(modexp_check_order, 3004) {
   long_boot(bench);
   Bn m = random_modulus(bench, 1024);
@@ -285,10 +276,10 @@ LZP_LONG_INT_TEST(modexp_check_order, 3004) {
   for (uint8_t flags : {uint8_t(0), uint8_t(FlagPrime)}) {
     std::string name = flags ? "MODEXP PRIME 1024/1021, " : "MODEXP 1024/1021, ";
     auto job = [&](const Bn& b_value, const Bn& m_value, const Bn& e_value, const std::string& what, uint8_t status,
-                   const std::function<void(lzp::Descriptor&)>& edit = nullptr) {
-      LongSpec spec = modexp_spec(OpModexp, flags, 1024, 1021, b_value, m_value, e_value, name + what);
-      spec.place = {Place::at(2), Place::across_page(60), Place::at(5), Place::at(11)};
-      run_rule(bench, 0, spec, status, edit);
+                   const DescriptorEdit& edit = nullptr) {
+      LongRequest request = long_request(OpModexp, flags, 1024, 1021, b_value, m_value, e_value, name + what);
+      request.place = {Place::at(2), Place::across_page(60), Place::at(5), Place::at(11)};
+      run_rule(bench, 0, request, status, edit);
       bench.memory.errors.clear();
     };
     job(b, minus(m, 1), e, "m even", lzp::StOperandInvalid);
@@ -301,32 +292,31 @@ LZP_LONG_INT_TEST(modexp_check_order, 3004) {
       job(word(0), m, long_e, "b = 0, e too long (count of check 5)", lzp::StOperandInvalid);
     }
     job(m, minus(m, 1), long_e, "m even, b = m, e too long, SLVERR on e", lzp::StBusError,
-        [&](lzp::Descriptor& desc) {
-          bench.memory.errors.push_back(ErrorRange{desc.in[2], desc.in[2] + 1, lzp::RespSlvErr, true, false});
+        [&](lzp::Descriptor& descriptor) {
+          bench.memory.errors.push_back(
+              ErrorRange{descriptor.in[2], descriptor.in[2] + 1, lzp::RespSlvErr, true, false});
         });
     job(m, minus(m, 1), e, "m even, b = m, DECERR on the upper burst of m only", lzp::StBusError,
-        [&](lzp::Descriptor& desc) {
-          uint64_t boundary = ((desc.in[1] >> 12) + 1) << 12;
+        [&](lzp::Descriptor& descriptor) {
+          uint64_t boundary = ((descriptor.in[1] >> 12) + 1) << 12;
           bench.memory.errors.push_back(ErrorRange{boundary, boundary + 1, lzp::RespDecErr, true, false});
         });
   }
-  // LENGTH_ERROR before the loads, BAD_OPCODE before the lengths
-  LongSpec spec = modexp_spec(OpModexp, 0, 1024, 1025, b, m, e, "MODEXP 1024/1025 with SLVERR on b");
-  run_rule(bench, 0, spec, lzp::StLengthError, [&](lzp::Descriptor& desc) {
-    bench.memory.errors.push_back(ErrorRange{desc.in[0], desc.in[0] + 1, lzp::RespSlvErr, true, false});
+  // checks on the descriptor
+  LongRequest request = long_request(OpModexp, 0, 1024, 1025, b, m, e, "MODEXP 1024/1025 with SLVERR on b");
+  run_rule(bench, 0, request, lzp::StLengthError, [&](lzp::Descriptor& descriptor) {
+    bench.memory.errors.push_back(ErrorRange{descriptor.in[0], descriptor.in[0] + 1, lzp::RespSlvErr, true, false});
   });
   bench.memory.errors.clear();
-  spec = modexp_spec(0x0C, 0, 1024, 1025, b, minus(m, 1), e, "opcode 0x0C, lengths 1024/1025, m even");
-  run_rule(bench, 0, spec, lzp::StBadOpcode);
+  request = long_request(0x0C, 0, 1024, 1025, b, minus(m, 1), e, "opcode 0x0C, lengths 1024/1025, m even");
+  run_rule(bench, 0, request, lzp::StBadOpcode);
 }
 
 // =============================================================================
 // Values and lengths at the edges
 // =============================================================================
 
-// b = 0, 1, m - 1 and random, e = 0 and 1 under exp_bits 1 and mod_bits, and
-// e = 2, m - 1 and random, for both programs, with PRIME on a prime m. b = 0
-// with PRIME is refused. Every MODEXP of one length pair has one count.
+// corner bases and exponents
 LZP_LONG_INT_TEST(modexp_corner_values, 3005) {
   long_boot(bench);
   const int bits = 256;
@@ -348,23 +338,26 @@ LZP_LONG_INT_TEST(modexp_corner_values, 3005) {
       Bn value;
       int exp_bits;
       const char* name;
-    } exponents[] = {{word(0), 1, "e = 0 of 1 bit"},       {word(0), bits, "e = 0 of 256 bits"},
-                     {word(1), 1, "e = 1 of 1 bit"},       {word(1), bits, "e = 1 of 256 bits"},
-                     {word(2), 2, "e = 2 of 2 bits"},      {minus(modulus, 1), bits, "e = m - 1"},
+    } exponents[] = {{word(0), 1, "e = 0 of 1 bit"},
+                     {word(0), bits, "e = 0 of 256 bits"},
+                     {word(1), 1, "e = 1 of 1 bit"},
+                     {word(1), bits, "e = 1 of 256 bits"},
+                     {word(2), 2, "e = 2 of 2 bits"},
+                     {minus(modulus, 1), bits, "e = m - 1"},
                      {random_exponent(bench, bits, false), bits, "e random"}};
     for (int i = 0; i < 4; ++i)
       for (const auto& exponent : exponents) {
-        LongSpec spec = modexp_spec(program.opcode, program.flags, bits, exponent.exp_bits, bases[i], modulus,
-                                    exponent.value,
-                                    std::string(program.name) + " 256, " + base_names[i] + ", " + exponent.name);
-        spec.m_prime = program.modulus == &prime;
-        spec.place = {Place::at(6), Place::at(1), Place::at(10), Place::at(3)};
+        LongRequest request =
+            long_request(program.opcode, program.flags, bits, exponent.exp_bits, bases[i], modulus, exponent.value,
+                         std::string(program.name) + " 256, " + base_names[i] + ", " + exponent.name);
+        request.m_prime = program.modulus == &prime;
+        request.place = {Place::at(6), Place::at(1), Place::at(10), Place::at(3)};
         bool refused = (program.flags & FlagPrime) && i == 0;
-        run_rule(bench, 0, spec, refused ? lzp::StOperandInvalid : lzp::StOk);
+        run_rule(bench, 0, request, refused ? lzp::StOperandInvalid : lzp::StOk);
       }
   }
 
-  // the same at 1,024 bits for MODEXP, whose count must not see b or e
+  // MODEXP corners at 1,024 bits
   Bn m1024 = random_modulus(bench, 1024);
   Bn p1024 = random_prime(bench, 1024);
   for (uint8_t flags : {uint8_t(0), uint8_t(FlagPrime)}) {
@@ -372,18 +365,20 @@ LZP_LONG_INT_TEST(modexp_corner_values, 3005) {
     Bn bases[] = {word(0), word(1), minus(modulus, 1)};
     for (int i = flags ? 1 : 0; i < 3; ++i)
       for (int e : {0, 1}) {
-        LongSpec spec = modexp_spec(OpModexp, flags, 1024, 1024, bases[i], modulus, word(static_cast<uint64_t>(e)),
-                                    std::string(flags ? "MODEXP PRIME" : "MODEXP") + " 1024/1024, b = " +
-                                        (i == 0 ? "0" : i == 1 ? "1" : "m - 1") + ", e = " + std::to_string(e));
-        spec.m_prime = flags != 0;
-        run_rule(bench, 0, spec, lzp::StOk);
+        LongRequest request =
+            long_request(OpModexp, flags, 1024, 1024, bases[i], modulus, word(static_cast<uint64_t>(e)),
+                         std::string(flags ? "MODEXP PRIME" : "MODEXP") + " 1024/1024, b = " +
+                             (i == 0   ? "0"
+                              : i == 1 ? "1"
+                                       : "m - 1") +
+                             ", e = " + std::to_string(e));
+        request.m_prime = flags != 0;
+        run_rule(bench, 0, request, lzp::StOk);
       }
   }
 }
 
-// mod_bits on and off the byte and word edges (s = 4 to 64 words), with
-// MODEXP_PUB e = 65537 and MODEXP of an 8-bit e, and MODEXP with PRIME on
-// three odd lengths.
+// byte and word edges of mod_bits
 LZP_LONG_INT_TEST(modexp_length_edges, 3006) {
   long_boot(bench);
   int round = 0;
@@ -392,22 +387,22 @@ LZP_LONG_INT_TEST(modexp_length_edges, 3006) {
     uint8_t flags = (round & 1 ? FlagInBig : 0) | (round & 2 ? FlagOutBig : 0);
     int offset = (round * 5) % 16;
     ++round;
-    LongSpec pub = modexp_spec(OpModexpPub, flags, bits, 17, random_below(bench, m, false), m, word(65537),
-                               "MODEXP_PUB " + bits_text(bits, 17) + " e = 65537");
+    LongRequest pub = long_request(OpModexpPub, flags, bits, 17, random_below(bench, m, false), m, word(65537),
+                                   "MODEXP_PUB " + bits_text(bits, 17) + " e = 65537");
     pub.place = {Place::at(offset), Place::at((offset + 3) % 16), Place::at((offset + 7) % 16),
                  Place::at((offset + 11) % 16)};
     run_long(bench, 0, pub);
-    LongSpec plain = modexp_spec(OpModexp, flags, bits, 8, random_below(bench, m, false), m,
-                                 random_exponent(bench, 8, false), "MODEXP " + bits_text(bits, 8));
+    LongRequest plain = long_request(OpModexp, flags, bits, 8, random_below(bench, m, false), m,
+                                     random_exponent(bench, 8, false), "MODEXP " + bits_text(bits, 8));
     plain.place = pub.place;
     run_long(bench, 0, plain);
   }
   for (int bits : {257, 321, 1021}) {
     Bn prime = random_prime(bench, bits);
-    LongSpec spec = modexp_spec(OpModexp, FlagPrime | BothBig, bits, 5, random_below(bench, prime, true), prime,
-                                random_exponent(bench, 5, false), "MODEXP PRIME " + bits_text(bits, 5));
-    spec.m_prime = true;
-    run_long(bench, 0, spec);
+    LongRequest request = long_request(OpModexp, FlagPrime | BothBig, bits, 5, random_below(bench, prime, true), prime,
+                                       random_exponent(bench, 5, false), "MODEXP PRIME " + bits_text(bits, 5));
+    request.m_prime = true;
+    run_long(bench, 0, request);
   }
 }
 
@@ -417,10 +412,10 @@ LZP_LONG_INT_TEST(modexp_length_edges, 3006) {
 
 namespace {
 
-// A twin of `spec` with fresh values of the same lengths, for the job after.
-LongSpec fresh_twin(Bench& bench, const LongSpec& spec, const std::string& what) {
-  LongSpec twin = spec;
-  twin.m = spec.m_prime ? random_prime(bench, spec.mod_bits) : random_modulus(bench, spec.mod_bits);
+// same lengths, fresh b and m
+LongRequest fresh_twin(Bench& bench, const LongRequest& request, const std::string& what) {
+  LongRequest twin = request;
+  twin.m = request.m_prime ? random_prime(bench, request.mod_bits) : random_modulus(bench, request.mod_bits);
   twin.b = random_below(bench, twin.m, true);
   twin.what = what;
   return twin;
@@ -428,43 +423,41 @@ LongSpec fresh_twin(Bench& bench, const LongSpec& spec, const std::string& what)
 
 }  // namespace
 
-// SLVERR and DECERR on each of the three loads, and on one half of a load
-// split at 4 KiB: BUS_ERROR, no store, no draw, a count below the job's count
-// without the error, and the next job as before.
+// load errors
 LZP_LONG_INT_TEST(modexp_bus_error_loads, 3007) {
   long_boot(bench);
   Bn m = random_modulus(bench, 1024);
   Bn prime = random_prime(bench, 256);
-  LongSpec pub = modexp_spec(OpModexpPub, FlagInBig, 1024, 17, random_below(bench, m, false), m, word(65537),
-                             "MODEXP_PUB 1024/17");
+  LongRequest pub = long_request(OpModexpPub, FlagInBig, 1024, 17, random_below(bench, m, false), m, word(65537),
+                                 "MODEXP_PUB 1024/17");
   pub.place = {Place::at(1), Place::at(2), Place::at(3), Place::at(4)};
-  LongSpec secret = probe_job(bench, prime, "MODEXP PRIME 256/256");
-  for (const LongSpec* base : {&pub, &secret}) {
+  LongRequest secret = probe_job(bench, prime, "MODEXP PRIME 256/256");
+  for (const LongRequest* base : {&pub, &secret}) {
     uint32_t ok_count = run_long(bench, 0, *base).record.cycles;
     for (int k = 0; k < 3; ++k)
       for (int response : {lzp::RespSlvErr, lzp::RespDecErr}) {
-        LongSpec spec = *base;
-        spec.what = base->what + ", " + (response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the load of " +
-                    "bme"[k];
-        auto result = run_rule(bench, 0, spec, lzp::StBusError, [&](lzp::Descriptor& desc) {
-          bench.memory.errors.push_back(ErrorRange{desc.in[k], desc.in[k] + 1, response, true, false});
+        LongRequest request = *base;
+        request.what =
+            base->what + ", " + (response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the load of " + "bme"[k];
+        auto result = run_rule(bench, 0, request, lzp::StBusError, [&](lzp::Descriptor& descriptor) {
+          bench.memory.errors.push_back(ErrorRange{descriptor.in[k], descriptor.in[k] + 1, response, true, false});
         });
         bench.memory.errors.clear();
         if (result.record.cycles >= ok_count)
-          fail("'" + spec.what + "' took " + std::to_string(result.record.cycles) +
+          fail("'" + request.what + "' took " + std::to_string(result.record.cycles) +
                " cycles, not below the job's own count of " + std::to_string(ok_count) + " (no product is formed)");
       }
     // one half of a split load
     for (int k = 0; k < 3; ++k)
       for (bool upper : {false, true}) {
-        LongSpec spec = *base;
-        int length = k == 2 ? spec.le() : spec.lm();
+        LongRequest request = *base;
+        int length = k == 2 ? request.le() : request.lm();
         if (length < 2) continue;
-        spec.place[k] = Place::across_page(length / 2);
-        spec.what = base->what + ", " + "bme"[k] + " across 4 KiB, SLVERR on its " + (upper ? "upper" : "lower") +
-                    " burst";
-        run_rule(bench, 0, spec, lzp::StBusError, [&](lzp::Descriptor& desc) {
-          uint64_t boundary = ((desc.in[k] >> 12) + 1) << 12;
+        request.place[k] = Place::across_page(length / 2);
+        request.what =
+            base->what + ", " + "bme"[k] + " across 4 KiB, SLVERR on its " + (upper ? "upper" : "lower") + " burst";
+        run_rule(bench, 0, request, lzp::StBusError, [&](lzp::Descriptor& descriptor) {
+          uint64_t boundary = ((descriptor.in[k] >> 12) + 1) << 12;
           uint64_t at = upper ? boundary : boundary - 1;
           bench.memory.errors.push_back(ErrorRange{at, at + 1, lzp::RespSlvErr, true, false});
         });
@@ -474,49 +467,40 @@ LZP_LONG_INT_TEST(modexp_bus_error_loads, 3007) {
   }
 }
 
-// SLVERR and DECERR on the result store, whole or on one half of a store
-// split at 4 KiB: BUS_ERROR after the draw, every byte of the result area
-// either as it was or the result byte, and the next job as before.
+// store errors
 LZP_LONG_INT_TEST(modexp_bus_error_store, 3008) {
   long_boot(bench);
   Bn m = random_modulus(bench, 1024);
   Bn prime = random_prime(bench, 256);
-  LongSpec pub = modexp_spec(OpModexpPub, FlagOutBig, 1024, 17, random_below(bench, m, false), m, word(65537),
-                             "MODEXP_PUB 1024/17");
+  LongRequest pub = long_request(OpModexpPub, FlagOutBig, 1024, 17, random_below(bench, m, false), m, word(65537),
+                                 "MODEXP_PUB 1024/17");
   pub.place = {Place::at(1), Place::at(2), Place::at(3), Place::across_page(61)};
-  LongSpec secret = probe_job(bench, prime, "MODEXP PRIME 256/256");
+  LongRequest secret = probe_job(bench, prime, "MODEXP PRIME 256/256");
   secret.place[3] = Place::across_page(13);
   struct Case {
     int response;
     int part;  // 0 whole, 1 lower burst, 2 upper burst
   } cases[] = {{lzp::RespSlvErr, 0}, {lzp::RespDecErr, 0}, {lzp::RespSlvErr, 2}, {lzp::RespDecErr, 1}};
-  for (const LongSpec* base : {&pub, &secret}) {
+  for (const LongRequest* base : {&pub, &secret}) {
     run_long(bench, 0, *base);
     for (const auto& item : cases) {
-      LongSpec spec = fresh_twin(bench, *base, "");
-      spec.what = base->what + ", " + (item.response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the " +
-                  (item.part == 0 ? "whole store" : item.part == 1 ? "lower store burst" : "upper store burst");
+      LongRequest request = fresh_twin(bench, *base, "");
+      request.what = base->what + ", " + (item.response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the " +
+                     (item.part == 0   ? "whole store"
+                      : item.part == 1 ? "lower store burst"
+                                       : "upper store burst");
       uint64_t out = 0;
-      JobResult result = run_rule(bench, 0, spec, lzp::StBusError, [&](lzp::Descriptor& desc) {
-        out = desc.out[0];
+      JobResult result = run_rule(bench, 0, request, lzp::StBusError, [&](lzp::Descriptor& descriptor) {
+        out = descriptor.out[0];
         uint64_t boundary = ((out >> 12) + 1) << 12;
         uint64_t begin = item.part == 2 ? boundary : out;
-        uint64_t end = item.part == 1 ? boundary : out + spec.lm();
+        uint64_t end = item.part == 1 ? boundary : out + request.lm();
         bench.memory.errors.push_back(ErrorRange{begin, end, item.response, false, true});
       });
       bench.memory.errors.clear();
-      bool prime_flag = spec.flags & FlagPrime;
-      lzp::LongJob shape;
-      shape.prime = spec.opcode == OpModexp && prime_flag;
-      Bn value = openssl_mod_exp(spec.b, lzp::long_exponent(shape, spec.m, spec.e, result.expected.blinding), spec.m);
-      auto want = value.bytes(spec.lm(), spec.flags & FlagOutBig);
-      auto seen = bench.memory.read(out, spec.lm());
-      for (int i = 0; i < spec.lm(); ++i)
-        if (seen[i] != 0xEE && seen[i] != want[i])
-          fail("'" + spec.what + "': result byte " + std::to_string(i) + " is " + hex(seen[i]) +
-               ", neither its old value 0xee nor the result byte " + hex(want[i]));
-      if (prime_flag && result.entropy_words != 1)
-        fail("'" + spec.what + "' took " + std::to_string(result.entropy_words) +
+      check_partial_result(bench, request, out, result.expected.blinding);
+      if ((request.flags & FlagPrime) && result.entropy_words != 1)
+        fail("'" + request.what + "' took " + std::to_string(result.entropy_words) +
              " entropy words, expected the one blinding word drawn before the products");
     }
     run_long(bench, 0, fresh_twin(bench, *base, base->what + " after the store errors"));
@@ -527,11 +511,8 @@ LZP_LONG_INT_TEST(modexp_bus_error_store, 3008) {
 // Stops during a long product
 // =============================================================================
 
-// An abort of the ring in the table products of MODEXP at 4,096 bits: the
-// record is ABORTED with a count of at least the scrub, written within 2,500
-// cycles of the abort (plus the record write), nothing is stored, the
-// descriptor queued behind is flushed with a count of 0, and the next job has
-// the count it had before.
+// The record write is allowed 64 cycles beyond the 2,500-cycle stop limit,
+// because the delay of the record writer is not specified.
 LZP_LONG_INT_TEST(modexp_abort_product, 3009) {
   long_boot(bench);
   bench.setup_ring(1);
@@ -539,10 +520,10 @@ LZP_LONG_INT_TEST(modexp_abort_product, 3009) {
   run_long(bench, 1, probe_job(bench, prime, "probe MODEXP PRIME 256 before the abort"));
 
   Bn m = random_modulus(bench, 4096);
-  LongSpec spec = modexp_spec(OpModexp, 0, 4096, 4096, random_below(bench, m, false), m,
-                              random_exponent(bench, 4096, true), "MODEXP 4096/4096 aborted in its products");
+  LongRequest request = long_request(OpModexp, 0, 4096, 4096, random_below(bench, m, false), m,
+                                     random_exponent(bench, 4096, true), "MODEXP 4096/4096 aborted in its products");
   long_watchdog(bench, 2000000);
-  LongSubmitted running = submit_long(bench, 1, spec);
+  LongSubmitted running = submit_long(bench, 1, request);
   LongSubmitted queued = submit_long(bench, 1, probe_job(bench, prime, "probe queued behind the aborted job"));
   running.alone = false;
   queued.alone = false;
@@ -571,9 +552,7 @@ LZP_LONG_INT_TEST(modexp_abort_product, 3009) {
   run_long(bench, 1, probe_job(bench, prime, "probe MODEXP PRIME 256 after the abort"));
 }
 
-// A ring reset of ring 1 in the window products of MODEXP PRIME at 2,048
-// bits, with a job of ring 2 waiting: no record for ring 1, its indices clear,
-// the job of ring 2 completes with its own count, and ring 1 runs again.
+// ring reset in a product
 LZP_LONG_INT_TEST(modexp_ring_reset_product, 3010) {
   long_boot(bench);
   bench.setup_ring(1);
@@ -582,13 +561,14 @@ LZP_LONG_INT_TEST(modexp_ring_reset_product, 3010) {
   run_long(bench, 2, probe_job(bench, prime, "probe MODEXP PRIME 256 on ring 2 before the reset"));
 
   Bn big_prime = random_prime(bench, 2048);
-  LongSpec spec = modexp_spec(OpModexp, FlagPrime, 2048, 2048, random_below(bench, big_prime, true), big_prime,
-                              random_exponent(bench, 2048, false), "MODEXP PRIME 2048 stopped by a ring reset");
+  LongRequest request = long_request(OpModexp, FlagPrime, 2048, 2048, random_below(bench, big_prime, true), big_prime,
+                                     random_exponent(bench, 2048, false), "MODEXP PRIME 2048 stopped by a ring reset");
   long_watchdog(bench, 2000000);
   size_t writes = bench.memory.write_log.size();
-  LongSubmitted running = submit_long(bench, 1, spec);
+  LongSubmitted running = submit_long(bench, 1, request);
   wait_into_products(bench, running, 20000, "the ring reset");
-  LongSubmitted waiting = submit_long(bench, 2, probe_job(bench, prime, "probe on ring 2 waiting behind the reset job"));
+  LongSubmitted waiting =
+      submit_long(bench, 2, probe_job(bench, prime, "probe on ring 2 waiting behind the reset job"));
   waiting.alone = false;
 
   bench.write(reg::ring(1, reg::RCtrl), reg::RingReset);
@@ -605,19 +585,17 @@ LZP_LONG_INT_TEST(modexp_ring_reset_product, 3010) {
   run_long(bench, 1, probe_job(bench, prime, "probe MODEXP PRIME 256 on ring 1 after its reset"));
 }
 
-// rst_ni in the window products of MODEXP_PUB at 3,072 bits: the ports are
-// quiet in reset, SCRUB_DONE rises within 256 cycles, no record is written,
-// and a job after it has the record and port counts it had before.
+// rst_ni in a product
 LZP_LONG_INT_TEST(modexp_rst_ni_product, 3011) {
   long_boot(bench);
   Bn prime = random_prime(bench, 256);
   JobResult before = run_long(bench, 0, probe_job(bench, prime, "probe MODEXP PRIME 256 before rst_ni"));
 
   Bn m = random_modulus(bench, 3072);
-  LongSpec spec = modexp_spec(OpModexpPub, 0, 3072, 3072, random_below(bench, m, false), m,
-                              random_exponent(bench, 3072, true), "MODEXP_PUB 3072 stopped by rst_ni");
+  LongRequest request = long_request(OpModexpPub, 0, 3072, 3072, random_below(bench, m, false), m,
+                                     random_exponent(bench, 3072, true), "MODEXP_PUB 3072 stopped by rst_ni");
   long_watchdog(bench, 2000000);
-  LongSubmitted running = submit_long(bench, 0, spec);
+  LongSubmitted running = submit_long(bench, 0, request);
   wait_into_products(bench, running, 30000, "rst_ni");
   size_t writes = bench.memory.write_log.size();
   const lzp::RingState ring_before = bench.model.rings[0];
@@ -641,9 +619,8 @@ LZP_LONG_INT_TEST(modexp_rst_ni_product, 3011) {
          std::to_string(before.port_cycles()) + " before it");
 }
 
-// A halt of the ring by a DECERR on the record of the job before, which
-// arrives while MODEXP at 2,048 bits is in its products: no record and no
-// store for the long job, and after a ring reset the ring runs again.
+// The ring is halted by a DECERR on the previous job's record. A write
+// latency of 6,000 cycles delays that response until the long job computes.
 LZP_LONG_INT_TEST(modexp_halt_product, 3012) {
   long_boot(bench);
   bench.setup_ring(3);
@@ -657,15 +634,14 @@ LZP_LONG_INT_TEST(modexp_halt_product, 3012) {
   size_t writes = bench.memory.write_log.size();
   bench.submit(3, cheap_job(0x3012));
   Bn m = random_modulus(bench, 2048);
-  LongSpec spec = modexp_spec(OpModexp, 0, 2048, 2048, random_below(bench, m, false), m,
-                              random_exponent(bench, 2048, false), "MODEXP 2048 stopped by a halt");
+  LongRequest request = long_request(OpModexp, 0, 2048, 2048, random_below(bench, m, false), m,
+                                     random_exponent(bench, 2048, false), "MODEXP 2048 stopped by a halt");
   long_watchdog(bench, 2000000);
-  LongSubmitted running = submit_long(bench, 3, spec);
+  LongSubmitted running = submit_long(bench, 3, request);
   bench.pending.clear();
 
   bench.wait_until([&] { return (ring_status(bench, 3) & 8) != 0; }, 20000, "ring 3 HALTED");
-  if (!loads_issued(bench, running))
-    fail("harness: the long job had not loaded its operands when the ring halted");
+  if (!loads_issued(bench, running)) fail("harness: the long job had not loaded its operands when the ring halted");
   bench.memory.errors.clear();
   bench.memory.write_latency = 10;
   bench.wait_until([&] { return (bench.read(reg::Status) & reg::StatusIdle) != 0; }, 20000,
@@ -691,24 +667,22 @@ LZP_LONG_INT_TEST(modexp_halt_product, 3012) {
 // Entropy and blinding
 // =============================================================================
 
-// The blinding word: ENTROPY_ERROR after ENT_TIMEOUT and the scrub; no draw
-// for MODEXP_PUB (PRIME ignored), MODEXP without PRIME and a refused input;
-// a long wait with ENT_TIMEOUT = 0; an abort that ends a waiting draw.
+// blinding draw and its stops
 LZP_LONG_INT_TEST(modexp_entropy, 3013) {
   long_boot(bench);
   Bn prime = random_prime(bench, 256);
   bool ready_seen = false;
   bench.monitor = [&] { ready_seen |= bench.dut->ent_ready_o != 0; };
 
-  // The source holds a word on offer until it is taken, also once stopped,
-  // so a job takes that word first and the source then offers none.
+  // A stopped source still holds the word it offers until it is taken. The
+  // first job takes that word, and the source then offers none.
   bench.write(reg::EntTimeout, 500);
   bench.entropy.stopped = true;
   run_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 taking the word on offer as the source stops"));
   uint64_t consumed = bench.entropy.consumed;
-  LongSpec spec = probe_job(bench, prime, "MODEXP PRIME 256 with the entropy source stopped, ENT_TIMEOUT 500");
+  LongRequest request = probe_job(bench, prime, "MODEXP PRIME 256 with the entropy source stopped, ENT_TIMEOUT 500");
   long_watchdog(bench, 400000);
-  LongSubmitted starved = submit_long(bench, 0, spec);
+  LongSubmitted starved = submit_long(bench, 0, request);
   expect_stop(bench.pending.back().expected, lzp::StEntropyError);
   JobResult result = bench.wait_job(0, 400000);
   check_long(bench, starved, result);
@@ -717,29 +691,33 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
          " cycles, below ENT_TIMEOUT (500) plus the scrub (256)");
   if (bench.entropy.consumed != consumed) fail("a word was taken from a stopped source");
 
-  // no draw, so no wait for the stopped source
+  // jobs without a draw
   Bn m = random_modulus(bench, 256);
   ready_seen = false;
-  run_rule(bench, 0, modexp_spec(OpModexp, 0, 256, 256, word(7), m, random_exponent(bench, 256, false),
-                                 "MODEXP without PRIME, source stopped"),
+  run_rule(bench, 0,
+           long_request(OpModexp, 0, 256, 256, word(7), m, random_exponent(bench, 256, false),
+                        "MODEXP without PRIME, source stopped"),
            lzp::StOk);
-  run_rule(bench, 0, modexp_spec(OpModexpPub, FlagPrime, 256, 17, word(7), m, word(65537),
-                                 "MODEXP_PUB with PRIME, source stopped"),
-           lzp::StOk);
-  run_rule(bench, 0, modexp_spec(OpModexp, FlagPrime, 256, 256, word(0), prime, word(3),
-                                 "MODEXP PRIME b = 0, source stopped"),
+  run_rule(
+      bench, 0,
+      long_request(OpModexpPub, FlagPrime, 256, 17, word(7), m, word(65537), "MODEXP_PUB with PRIME, source stopped"),
+      lzp::StOk);
+  run_rule(bench, 0,
+           long_request(OpModexp, FlagPrime, 256, 256, word(0), prime, word(3), "MODEXP PRIME b = 0, source stopped"),
            lzp::StOperandInvalid);
-  run_rule(bench, 0, modexp_spec(OpModexp, FlagPrime, 256, 256, word(2), minus(prime, 1), word(3),
-                                 "MODEXP PRIME m even, source stopped"),
+  run_rule(bench, 0,
+           long_request(OpModexp, FlagPrime, 256, 256, word(2), minus(prime, 1), word(3),
+                        "MODEXP PRIME m even, source stopped"),
            lzp::StOperandInvalid);
   if (ready_seen) fail("ent_ready_o rose for a job that makes no draw");
 
-  // ENT_TIMEOUT = 0 waits without limit
+  // ENT_TIMEOUT 0
   bench.write(reg::EntTimeout, 0);
   long_watchdog(bench, 400000);
   LongSubmitted waiting =
       submit_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256, ENT_TIMEOUT 0, word after 20,000 cycles"));
-  bench.pending.back().expected.count_class.clear();  // the count rule holds for words offered without wait
+  // The count rule holds only for words offered without wait.
+  bench.pending.back().expected.count_class.clear();
   bench.step(20000);
   if (!bench.dut->ent_ready_o) fail("the blinding draw is not waiting after 20,000 cycles with the source stopped");
   if ((bench.read(reg::ring(0, reg::CplProd)) & 0xFFFF) != bench.model.rings[0].cpl_prod)
@@ -747,7 +725,7 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
   bench.entropy.stopped = false;
   check_long(bench, waiting, bench.wait_job(0, 400000));
 
-  // an abort ends a waiting draw, and takes no word after its edge
+  // abort in the draw
   bench.entropy.stopped = true;
   run_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 taking the word on offer as the source stops"));
   LongSubmitted aborted = submit_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 aborted in its draw"));
@@ -766,11 +744,9 @@ LZP_LONG_INT_TEST(modexp_entropy, 3013) {
   run_long(bench, 0, probe_job(bench, prime, "MODEXP PRIME 256 after the stopped draws"));
 }
 
-// The blinding word r = 0, 1, 2^63, 2^64 - 1 and random, on a prime m, on a
-// product of two primes and on a random odd m: the result is b^(e + r(m-1))
-// mod m from the word taken (b^e for the prime), and one count for all.
+// blinding words on three moduli
 LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
-  // every job draws one word, so job 5k + w takes word 5k + w
+  // job 5k + w takes word 5k + w
   const uint64_t words[] = {0, 1, 0x8000000000000000ull, ~0ull};
   for (uint64_t k = 0; k < 3; ++k)
     for (uint64_t w = 0; w < 4; ++w) force_entropy_word(bench, 5 * k + w, words[w]);
@@ -794,16 +770,16 @@ LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
   for (const auto& modulus : moduli)
     for (int word = 0; word < 5; ++word) {
       Bn e = random_exponent(bench, bits, false);
-      LongSpec spec = modexp_spec(OpModexp, FlagPrime | FlagOutBig, bits, bits,
-                                  random_below(bench, *modulus.value, true), *modulus.value, e,
-                                  std::string("MODEXP PRIME 512, ") + modulus.name + ", r = " +
-                                      (word < 4 ? hex(words[word]) : std::string("random")));
-      spec.m_prime = modulus.prime;
-      spec.place = {Place::at(9), Place::at(4), Place::at(12), Place::at(2)};
-      JobResult result = run_rule(bench, 0, spec, lzp::StOk);
+      LongRequest request = long_request(OpModexp, FlagPrime | FlagOutBig, bits, bits,
+                                         random_below(bench, *modulus.value, true), *modulus.value, e,
+                                         std::string("MODEXP PRIME 512, ") + modulus.name +
+                                             ", r = " + (word < 4 ? hex(words[word]) : std::string("random")));
+      request.m_prime = modulus.prime;
+      request.place = {Place::at(9), Place::at(4), Place::at(12), Place::at(2)};
+      JobResult result = run_rule(bench, 0, request, lzp::StOk);
       if (word < 4 && result.expected.blinding != words[word]) fail("harness: the forced word was not the model's r");
       if (!modulus.prime && result.expected.blinding != 0 &&
-          !(openssl_mod_exp(spec.b, e, spec.m) == result.expected.result.x))
+          !(openssl_mod_exp(request.b, e, request.m) == result.expected.result.x))
         differs = true;
     }
   if (!differs) fail("harness: no composite job had a result other than b^e, so r was not seen");
@@ -813,11 +789,9 @@ LZP_LONG_INT_TEST(modexp_blinding_words, 3014) {
 // Cycle rules
 // =============================================================================
 
-// Section 12.11 at 512 bits: MODEXP with any b, m, e (b = 0, e = 0, e all
-// ones included) has one count, with or without PRIME and for any r;
-// MODEXP_PUB has one count for exponents of one bit length and weight.
+// one count per class at 512 bits
 LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
-  // the PRIME jobs take words 0 to 2, after six jobs without a draw
+  // PRIME jobs take words 0 to 2
   force_entropy_word(bench, 1, 0);
   force_entropy_word(bench, 2, ~0ull);
   long_boot(bench);
@@ -826,10 +800,10 @@ LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
   std::vector<uint64_t> ports;
   auto job = [&](uint8_t opcode, uint8_t flags, const Bn& b, const Bn& m, const Bn& e, int exp_bits,
                  const std::string& what, bool prime = false) {
-    LongSpec spec = modexp_spec(opcode, flags, bits, exp_bits, b, m, e, what);
-    spec.place = place;
-    spec.m_prime = prime;
-    return run_rule(bench, 0, spec, lzp::StOk);
+    LongRequest request = long_request(opcode, flags, bits, exp_bits, b, m, e, what);
+    request.place = place;
+    request.m_prime = prime;
+    return run_rule(bench, 0, request, lzp::StOk);
   };
   Bn ones = minus(power_of_two(bits), 1);
   for (int i = 0; i < 6; ++i) {
@@ -847,7 +821,7 @@ LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
     job(OpModexp, FlagPrime, random_below(bench, prime, true), prime, random_exponent(bench, bits, i == 0), bits,
         "MODEXP PRIME 512/512 value set " + std::to_string(i), true);
   }
-  // MODEXP_PUB: one bit length and weight, bits shuffled below the top
+  // MODEXP_PUB exponents of one weight
   Bn e = random_exponent(bench, bits - 100, true);
   for (int i = 0; i < 3; ++i) {
     Bn shuffled;
@@ -869,57 +843,56 @@ LZP_LONG_INT_TEST(modexp_count_rule, 3015) {
 // Ignored fields and prefetch
 // =============================================================================
 
-// The curve byte, key_slot, KEY_IN_SLOT, COFACTOR, flag bits 5 to 7, in3,
-// out1 and the tag change neither result nor count; MODEXP_PUB ignores
-// PRIME; a zeroization of the slot named in key_slot has no effect.
+// ignored descriptor fields
 LZP_LONG_INT_TEST(modexp_ignored_fields, 3016) {
   long_boot(bench);
   Bn prime = random_prime(bench, 256);
   Bn key = random_bits(bench, 200);
   bench.key_window(0, 5, key);
   std::array<Place, 4> place = {Place::at(2), Place::at(13), Place::at(6), Place::at(10)};
-  auto spec_of = [&](uint8_t opcode, uint8_t flags, const std::string& what) {
+  auto request_of = [&](uint8_t opcode, uint8_t flags, const std::string& what) {
     Bn m = opcode == OpModexp && (flags & FlagPrime) ? prime : random_modulus(bench, 256);
-    LongSpec spec = modexp_spec(opcode, flags, 256, 256, random_below(bench, m, true), m,
-                                random_exponent(bench, 256, false), what);
-    spec.m_prime = m == prime;
-    spec.place = place;
-    return spec;
+    LongRequest request = long_request(opcode, flags, 256, 256, random_below(bench, m, true), m,
+                                       random_exponent(bench, 256, false), what);
+    request.m_prime = m == prime;
+    request.place = place;
+    return request;
   };
   uint64_t out1 = place_bytes(bench, std::vector<uint8_t>(64, 0xA5), 0);
-  auto noise = [&](lzp::Descriptor& desc) {
-    desc.curve = 0xFF;
-    desc.key_slot = 5;
-    desc.in[3] = 0xDEADBEEF00000000ull;
-    desc.out[1] = out1;
-    desc.tag = 0x0123456789ABCDEFull;
+  auto noise = [&](lzp::Descriptor& descriptor) {
+    descriptor.curve = 0xFF;
+    descriptor.key_slot = 5;
+    descriptor.in[3] = 0xDEADBEEF00000000ull;
+    descriptor.out[1] = out1;
+    descriptor.tag = 0x0123456789ABCDEFull;
   };
   for (uint8_t opcode : {OpModexpPub, OpModexp}) {
     std::string name = opcode == OpModexp ? "MODEXP" : "MODEXP_PUB";
-    run_long(bench, 0, spec_of(opcode, 0, name + " 256 clean"));
-    run_long(bench, 0, spec_of(opcode, lzp::FlagCofactor | lzp::FlagKeyInSlot | 0xE0,
-                               name + " 256, flags 0, 3, 5 to 7, curve 0xFF, slot 5, in3, out1, tag"),
+    run_long(bench, 0, request_of(opcode, 0, name + " 256 clean"));
+    run_long(bench, 0,
+             request_of(opcode, lzp::FlagCofactor | lzp::FlagKeyInSlot | 0xE0,
+                        name + " 256, flags 0, 3, 5 to 7, curve 0xFF, slot 5, in3, out1, tag"),
              noise);
-    run_long(bench, 0, spec_of(opcode, FlagPrime, name + (opcode == OpModexp ? " PRIME" : " with PRIME (ignored)")));
-    run_long(bench, 0, spec_of(opcode, FlagPrime | lzp::FlagKeyInSlot | 0xE0,
-                               name + " 256, PRIME, flags 3, 5 to 7, curve 0xFF, slot 5"),
+    run_long(bench, 0, request_of(opcode, FlagPrime, name + (opcode == OpModexp ? " PRIME" : " with PRIME (ignored)")));
+    run_long(bench, 0,
+             request_of(opcode, FlagPrime | lzp::FlagKeyInSlot | 0xE0,
+                        name + " 256, PRIME, flags 3, 5 to 7, curve 0xFF, slot 5"),
              noise);
   }
   if (bench.memory.read(out1, 64) != std::vector<uint8_t>(64, 0xA5)) fail("out1 was written");
 
-  // a ZEROIZE of the slot named in key_slot, in the middle of the job
-  LongSpec spec = spec_of(OpModexp, FlagPrime | lzp::FlagKeyInSlot, "MODEXP PRIME 256 with its key_slot zeroized");
-  LongSubmitted job = submit_long(bench, 0, spec, noise);
+  // zeroization of key_slot
+  LongRequest request =
+      request_of(OpModexp, FlagPrime | lzp::FlagKeyInSlot, "MODEXP PRIME 256 with its key_slot zeroized");
+  LongSubmitted job = submit_long(bench, 0, request, noise);
   wait_into_products(bench, job, 3000, "the zeroization");
   bench.write(reg::Zeroize, 5);
   bench.model.zeroize(5);
-  check_long(bench, job, bench.wait_job(0, long_wait_limit(spec)));
+  check_long(bench, job, bench.wait_job(0, long_wait_limit(request)));
   bench.wait_slot_scrubbed(5);
 }
 
-// The prefetch of a queued descriptor waits for the quiet window: after the
-// running job's last operand load has returned, and before its result store
-// (section 12.11), with 200 cycles of read latency.
+// prefetch in the quiet window
 LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
   long_boot(bench);
   bench.setup_ring(1);
@@ -927,23 +900,23 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
   Bn prime = random_prime(bench, 512);
   for (uint8_t opcode : {OpModexp, OpModexpPub}) {
     std::string name = opcode == OpModexp ? "MODEXP PRIME 512" : "MODEXP_PUB 512";
-    auto first_spec = [&](const std::string& what) {
-      LongSpec spec = modexp_spec(opcode, FlagPrime, 512, 512, random_below(bench, prime, true), prime,
-                                  random_exponent(bench, 512, true), what);
-      spec.m_prime = true;
-      return spec;
+    auto first_request = [&](const std::string& what) {
+      LongRequest request = long_request(opcode, FlagPrime, 512, 512, random_below(bench, prime, true), prime,
+                                         random_exponent(bench, 512, true), what);
+      request.m_prime = true;
+      return request;
     };
-    auto second_spec = [&](const std::string& what) {
+    auto second_request = [&](const std::string& what) {
       Bn m = random_modulus(bench, 512);
-      return modexp_spec(OpModexpPub, 0, 512, 17, random_below(bench, m, false), m, word(65537), what);
+      return long_request(OpModexpPub, 0, 512, 17, random_below(bench, m, false), m, word(65537), what);
     };
-    run_long(bench, 1, second_spec("MODEXP_PUB 512/17 alone"));
-    LongSpec first = first_spec(name + " running");
-    LongSpec second = second_spec("MODEXP_PUB 512/17 queued behind " + name);
+    run_long(bench, 1, second_request("MODEXP_PUB 512/17 alone"));
+    LongRequest first = first_request(name + " running");
+    LongRequest second = second_request("MODEXP_PUB 512/17 queued behind " + name);
     long_watchdog(bench, 2 * long_wait_limit(first));
     LongSubmitted running = submit_long(bench, 1, first);
     const lzp::RingState& state = bench.model.rings[1];
-    uint64_t second_desc = state.desc_addr(state.prod);
+    uint64_t second_descriptor = state.desc_addr(state.prod);
     LongSubmitted queued = submit_long(bench, 1, second);
     running.alone = false;
     queued.alone = false;
@@ -951,12 +924,11 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
     check_long(bench, running, ran);
     check_long(bench, queued, bench.wait_job(1, long_wait_limit(second)));
 
-    // one job executes at a time, so the running job's loads are those
-    // before its record
+    // loads before the record belong to the running job
     uint64_t last_load = 0, fetch = 0, first_store = UINT64_MAX;
     for (size_t i = running.reads_from; i < bench.memory.read_log.size(); ++i) {
       const ReadRecord& read = bench.memory.read_log[i];
-      if (read.id == 0 && read.begin == second_desc && !fetch) fetch = read.accept_cycle;
+      if (read.id == 0 && read.begin == second_descriptor && !fetch) fetch = read.accept_cycle;
       if (read.id == 1 && read.accept_cycle < ran.completion_cycle) last_load = std::max(last_load, read.accept_cycle);
     }
     for (size_t i = running.writes_from; i < bench.memory.write_log.size(); ++i)
@@ -976,9 +948,7 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
   }
 }
 
-// Random ready and valid on every memory channel, reordered and interleaved
-// responses, slow register accesses and a stalling entropy source, with long
-// bursts across 4 KiB. Counts vary with the stalls, so no count class.
+// Stalls move the count, so these jobs have no count class.
 LZP_LONG_INT_TEST(modexp_backpressure, 3020) {
   long_boot(bench);
   bench.memory.ready_chance = 55;
@@ -990,23 +960,23 @@ LZP_LONG_INT_TEST(modexp_backpressure, 3020) {
   bench.entropy.stall_chance = 40;
   Bn m = random_modulus(bench, 1024);
   Bn prime = random_prime(bench, 512);
-  LongSpec specs[] = {
-      modexp_spec(OpModexpPub, BothBig, 1024, 17, random_below(bench, m, false), m, word(65537),
-                  "MODEXP_PUB 1024/17 BE under backpressure, b, m and out across 4 KiB"),
-      modexp_spec(OpModexp, FlagPrime | FlagOutBig, 512, 512, random_below(bench, prime, true), prime,
-                  random_exponent(bench, 512, true), "MODEXP PRIME 512 under backpressure, e across 4 KiB"),
-      modexp_spec(OpModexp, FlagInBig, 4096, 16, random_below(bench, minus(power_of_two(4096), 1), false),
-                  minus(power_of_two(4096), 1), random_exponent(bench, 16, true),
-                  "MODEXP 4096/16, m = 2^4096 - 1, 33-beat loads under backpressure"),
+  LongRequest requests[] = {
+      long_request(OpModexpPub, BothBig, 1024, 17, random_below(bench, m, false), m, word(65537),
+                   "MODEXP_PUB 1024/17 BE under backpressure, b, m and out across 4 KiB"),
+      long_request(OpModexp, FlagPrime | FlagOutBig, 512, 512, random_below(bench, prime, true), prime,
+                   random_exponent(bench, 512, true), "MODEXP PRIME 512 under backpressure, e across 4 KiB"),
+      long_request(OpModexp, FlagInBig, 4096, 16, random_below(bench, minus(power_of_two(4096), 1), false),
+                   minus(power_of_two(4096), 1), random_exponent(bench, 16, true),
+                   "MODEXP 4096/16, m = 2^4096 - 1, 33-beat loads under backpressure"),
   };
-  specs[0].place = {Place::across_page(100), Place::across_page(7), Place::at(9), Place::across_page(120)};
-  specs[1].m_prime = true;
-  specs[1].place = {Place::at(13), Place::at(2), Place::across_page(33), Place::at(1)};
-  specs[2].place = {Place::at(15), Place::at(15), Place::at(15), Place::at(15)};
-  for (const auto& spec : specs) {
-    uint64_t limit = 3 * long_wait_limit(spec);
+  requests[0].place = {Place::across_page(100), Place::across_page(7), Place::at(9), Place::across_page(120)};
+  requests[1].m_prime = true;
+  requests[1].place = {Place::at(13), Place::at(2), Place::across_page(33), Place::at(1)};
+  requests[2].place = {Place::at(15), Place::at(15), Place::at(15), Place::at(15)};
+  for (const auto& request : requests) {
+    uint64_t limit = 3 * long_wait_limit(request);
     long_watchdog(bench, limit);
-    LongSubmitted job = submit_long(bench, 0, spec);
+    LongSubmitted job = submit_long(bench, 0, request);
     bench.pending.back().expected.count_class.clear();
     check_long(bench, job, bench.wait_job(0, limit));
   }
@@ -1016,9 +986,7 @@ LZP_LONG_INT_TEST(modexp_backpressure, 3020) {
 // An elliptic-curve job after a long job
 // =============================================================================
 
-// sect163k1 POINT_MUL before and after long jobs (OK, refused, aborted, and
-// with the POINT_MUL queued behind): one record count, and on an idle engine
-// one port count of at most 3,453 cycles (README).
+// sect163k1 POINT_MUL around long jobs
 LZP_LONG_INT_TEST(modexp_then_point_mul, 3018) {
   long_path_on(bench);
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
@@ -1042,11 +1010,11 @@ LZP_LONG_INT_TEST(modexp_then_point_mul, 3018) {
       port = result.port_cycles();
     }
     if (result.record.cycles != record)
-      fail("sect163k1 POINT_MUL " + after + " has a record count of " + std::to_string(result.record.cycles) +
-           ", " + std::to_string(record) + " before any long job");
+      fail("sect163k1 POINT_MUL " + after + " has a record count of " + std::to_string(result.record.cycles) + ", " +
+           std::to_string(record) + " before any long job");
     if (idle && result.port_cycles() != port)
-      fail("sect163k1 POINT_MUL " + after + " took " + std::to_string(result.port_cycles()) +
-           " cycles at the ports, " + std::to_string(port) + " before any long job");
+      fail("sect163k1 POINT_MUL " + after + " took " + std::to_string(result.port_cycles()) + " cycles at the ports, " +
+           std::to_string(port) + " before any long job");
     if (idle && result.port_cycles() > Figure)
       fail("sect163k1 POINT_MUL " + after + " took " + std::to_string(result.port_cycles()) +
            " cycles at the ports, above the README's 3,453");
@@ -1055,20 +1023,20 @@ LZP_LONG_INT_TEST(modexp_then_point_mul, 3018) {
   point_mul_job("again before any long job", true);
 
   Bn prime = random_prime(bench, 1024);
-  LongSpec spec = modexp_spec(OpModexp, FlagPrime, 1024, 1024, random_below(bench, prime, true), prime,
-                              random_exponent(bench, 1024, false), "MODEXP PRIME 1024 before a POINT_MUL");
-  spec.m_prime = true;
-  run_long(bench, 0, spec);
+  LongRequest request = long_request(OpModexp, FlagPrime, 1024, 1024, random_below(bench, prime, true), prime,
+                                     random_exponent(bench, 1024, false), "MODEXP PRIME 1024 before a POINT_MUL");
+  request.m_prime = true;
+  run_long(bench, 0, request);
   point_mul_job("after MODEXP PRIME 1024", true);
 
   Bn m = random_modulus(bench, 2048);
-  run_rule(bench, 0, modexp_spec(OpModexp, 0, 2048, 2048, m, m, word(3), "MODEXP 2048 b = m (refused)"),
+  run_rule(bench, 0, long_request(OpModexp, 0, 2048, 2048, m, m, word(3), "MODEXP 2048 b = m (refused)"),
            lzp::StOperandInvalid);
   point_mul_job("after a refused MODEXP", true);
 
-  // queued right behind a long job
-  LongSpec pub = modexp_spec(OpModexpPub, 0, 2048, 17, random_below(bench, m, false), m, word(65537),
-                             "MODEXP_PUB 2048/17 with a POINT_MUL queued behind");
+  // queued behind a long job
+  LongRequest pub = long_request(OpModexpPub, 0, 2048, 17, random_below(bench, m, false), m, word(65537),
+                                 "MODEXP_PUB 2048/17 with a POINT_MUL queued behind");
   long_watchdog(bench, long_wait_limit(pub));
   LongSubmitted running = submit_long(bench, 0, pub);
   running.alone = false;
@@ -1081,12 +1049,12 @@ LZP_LONG_INT_TEST(modexp_then_point_mul, 3018) {
   auto queued = bench.wait_job(0);
   check_point_mul(bench, curve, queued, scalar, point, out, false);
   if (queued.record.cycles != record)
-    fail("sect163k1 POINT_MUL queued behind MODEXP_PUB has a record count of " +
-         std::to_string(queued.record.cycles) + ", " + std::to_string(record) + " before any long job");
+    fail("sect163k1 POINT_MUL queued behind MODEXP_PUB has a record count of " + std::to_string(queued.record.cycles) +
+         ", " + std::to_string(record) + " before any long job");
 
-  // after an abort in the products
-  LongSpec aborted = modexp_spec(OpModexp, 0, 2048, 2048, random_below(bench, m, false), m,
-                                 random_exponent(bench, 2048, false), "MODEXP 2048 aborted before a POINT_MUL");
+  // after an abort
+  LongRequest aborted = long_request(OpModexp, 0, 2048, 2048, random_below(bench, m, false), m,
+                                     random_exponent(bench, 2048, false), "MODEXP 2048 aborted before a POINT_MUL");
   long_watchdog(bench, 1000000);
   LongSubmitted job = submit_long(bench, 0, aborted);
   wait_into_products(bench, job, 10000, "the abort");
@@ -1104,20 +1072,17 @@ LZP_LONG_INT_TEST(modexp_then_point_mul, 3018) {
 
 namespace {
 
-// A completed job as a correct engine would leave it: the loads b, m, e and
-// the store bursts in the memory model's logs, the W beats with their
-// strobes, the result in memory and a record with the model's status.
+// traffic of a correct engine
 struct MadeUp {
   LongSubmitted job;
   JobResult result;
 };
 
-MadeUp made_up_job(Bench& bench, const LongSpec& spec, uint32_t cycles,
-                   const std::function<void(lzp::Descriptor&)>& edit = nullptr) {
+MadeUp made_up_job(Bench& bench, const LongRequest& request, uint32_t cycles, const DescriptorEdit& edit = nullptr) {
   MadeUp made;
-  made.job = place_long(bench, spec, edit);
+  made.job = place_long(bench, request, edit);
   auto reader = [&](uint64_t address, size_t length) { return bench.memory.read(address, length); };
-  made.result.expected = bench.model.execute(0, made.job.desc, reader);
+  made.result.expected = bench.model.execute(0, made.job.descriptor, reader);
   const lzp::Expected& expected = made.result.expected;
   made.result.record.status = expected.status;
   made.result.record.cycles = expected.cycles >= 0 ? static_cast<uint32_t>(expected.cycles) : cycles;
@@ -1125,24 +1090,21 @@ MadeUp made_up_job(Bench& bench, const LongSpec& spec, uint32_t cycles,
   made.result.completion_cycle = bench.cycle() + cycles + 100;
   if (expected.status == lzp::StLengthError || expected.status == lzp::StBadOpcode) return made;
 
-  int lengths[3] = {spec.lm(), spec.lm(), spec.le()};
+  int lengths[3] = {request.lm(), request.lm(), request.le()};
   uint64_t now = bench.cycle();
   for (int k = 0; k < 3; ++k)
     for (const auto& burst : lzp::long_bursts(made.job.address[k], lengths[k]))
       bench.memory.read_log.push_back(ReadRecord{burst.first, burst.second, 1, ++now});
   if (expected.status != lzp::StOk) return made;
   bench.memory.write(expected.writes.front().first, expected.writes.front().second);
-  for (const auto& burst : lzp::long_bursts(made.job.address[3], spec.lm())) {
-    auto bytes = lzp::store_bytes(burst, made.job.address[3], spec.lm());
+  for (const auto& burst : lzp::long_bursts(made.job.address[3], request.lm())) {
+    auto bytes = lzp::store_bytes(burst, made.job.address[3], request.lm());
     WriteRecord write{bytes.first, bytes.second, 2, 0, ++now, now + 10, true};
     write.aw_address = burst.first;
     write.aw_len = static_cast<int>((burst.second - burst.first) / 16) - 1;
     bench.memory.write_log.push_back(write);
     for (int beat = 0; beat <= write.aw_len; ++beat) {
-      uint64_t base = burst.first + 16ull * beat;
-      uint16_t strobe = 0;
-      for (int lane = 0; lane < 16; ++lane)
-        if (base + lane >= bytes.first && base + lane < bytes.second) strobe |= static_cast<uint16_t>(1u << lane);
+      uint16_t strobe = result_strobe(burst.first + 16ull * beat, bytes);
       bench.memory.write_beats.push_back(WriteBeat{now, now, strobe, beat == write.aw_len, 2, false});
     }
   }
@@ -1161,17 +1123,14 @@ void expect_caught(const std::string& fault, const std::function<void()>& body) 
 
 }  // namespace
 
-// The model (GMP) against OpenSSL at every length edge and corner value, its
-// statuses against the rules of section 12.4, the burst shapes, and
-// check_long on made-up engine traffic: it must pass a correct job and catch
-// each planted fault. Needs no long-integer RTL, so it passes on any build.
+// model and checks without the engine
 LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
   long_path_on(bench);
   bench.model.bus_response = [&](uint64_t begin, uint64_t end, bool write) {
     return bench.memory.response_for(begin, end, write);
   };
 
-  // bursts of section 12.2
+  // burst shapes
   auto bursts = lzp::long_bursts(0x10000FFBull, 32);
   if (bursts.size() != 2 || bursts[0] != std::pair<uint64_t, uint64_t>(0x10000FF0ull, 0x10001000ull) ||
       bursts[1] != std::pair<uint64_t, uint64_t>(0x10001000ull, 0x10001020ull))
@@ -1182,7 +1141,7 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
   if (lzp::long_bursts(0x30000000ull, 512).front().second - 0x30000000ull != 32 * 16)
     fail("self-check: 512 aligned bytes are not 32 beats");
 
-  // correct jobs pass, at the length edges, in both byte orders, across pages
+  // correct jobs
   int round = 0;
   for (int bits : {256, 257, 320, 1021, 2048, 3071, 4096}) {
     Bn m = random_modulus(bench, bits);
@@ -1191,34 +1150,35 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
       for (uint8_t flags : {uint8_t(0), uint8_t(FlagPrime | FlagInBig), uint8_t(FlagOutBig)}) {
         bool prime_job = (flags & FlagPrime) && opcode == OpModexp;
         const Bn& modulus = prime_job ? prime : m;
-        LongSpec spec = modexp_spec(opcode, flags, bits, bits, random_below(bench, modulus, true), modulus,
-                                    random_exponent(bench, bits, round % 2 == 0), "self-check " + bits_text(bits, bits));
-        spec.m_prime = prime_job && bits <= 1024;
-        spec.place = {Place::at(round % 16), Place::across_page(spec.lm() / 3 + 1), Place::at((round * 7) % 16),
-                      Place::across_page(11)};
+        LongRequest request =
+            long_request(opcode, flags, bits, bits, random_below(bench, modulus, true), modulus,
+                         random_exponent(bench, bits, round % 2 == 0), "self-check " + bits_text(bits, bits));
+        request.m_prime = prime_job && bits <= 1024;
+        request.place = {Place::at(round % 16), Place::across_page(request.lm() / 3 + 1), Place::at((round * 7) % 16),
+                         Place::across_page(11)};
         ++round;
-        MadeUp made = made_up_job(bench, spec, 100000 + bits);
-        if (made.result.expected.status != lzp::StOk) fail("self-check: the model refused '" + spec.what + "'");
+        MadeUp made = made_up_job(bench, request, 100000 + bits);
+        if (made.result.expected.status != lzp::StOk) fail("self-check: the model refused '" + request.what + "'");
         if (made.result.expected.entropy_words != (prime_job ? 1 : 0))
-          fail("self-check: the model's draw count for '" + spec.what + "'");
+          fail("self-check: the model's draw count for '" + request.what + "'");
         check_long(bench, made.job, made.result);
       }
   }
 
-  // 0^0 = 1, b^0 = 1, 0^e = 0, with MODEXP's PRIME refusing b = 0
+  // corner values
   Bn m = random_modulus(bench, 256);
-  for (const auto& item : {std::make_tuple(word(0), word(0), 1, lzp::StOk, 1),
-                           std::make_tuple(word(5), word(0), 256, lzp::StOk, 1),
-                           std::make_tuple(word(0), word(9), 4, lzp::StOk, 0)}) {
-    LongSpec spec = modexp_spec(OpModexp, 0, 256, std::get<2>(item), std::get<0>(item), m, std::get<1>(item),
-                                "self-check corner");
-    MadeUp made = made_up_job(bench, spec, 5000);
+  for (const auto& item :
+       {std::make_tuple(word(0), word(0), 1, lzp::StOk, 1), std::make_tuple(word(5), word(0), 256, lzp::StOk, 1),
+        std::make_tuple(word(0), word(9), 4, lzp::StOk, 0)}) {
+    LongRequest request =
+        long_request(OpModexp, 0, 256, std::get<2>(item), std::get<0>(item), m, std::get<1>(item), "self-check corner");
+    MadeUp made = made_up_job(bench, request, 5000);
     if (!(made.result.expected.result.x == word(static_cast<uint64_t>(std::get<4>(item)))))
       fail("self-check: corner value " + made.result.expected.result.x.hex());
     check_long(bench, made.job, made.result);
   }
 
-  // statuses of section 12.4
+  // statuses
   struct Rule {
     uint8_t opcode;
     uint8_t flags;
@@ -1245,17 +1205,17 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
       {0x0B, 0, 512, 512, word(1), m2, word(1), lzp::StBadOpcode, "opcode 0x0B"},
   };
   for (const auto& rule : rules) {
-    LongSpec spec = modexp_spec(rule.opcode, rule.flags, rule.mod_bits, rule.exp_bits, rule.b, rule.m, rule.e,
-                                std::string("self-check rule ") + rule.what);
-    MadeUp made = made_up_job(bench, spec, 3000);
+    LongRequest request = long_request(rule.opcode, rule.flags, rule.mod_bits, rule.exp_bits, rule.b, rule.m, rule.e,
+                                       std::string("self-check rule ") + rule.what);
+    MadeUp made = made_up_job(bench, request, 3000);
     if (made.result.expected.status != rule.status)
       fail(std::string("self-check: the model gives ") + lzp::status_name(made.result.expected.status) + " for " +
            rule.what + ", the rule " + lzp::status_name(rule.status));
     check_long(bench, made.job, made.result);
   }
-  LongSpec erring = modexp_spec(OpModexp, 0, 512, 512, word(2), minus(m2, 1), word(3), "self-check load error");
-  MadeUp made = made_up_job(bench, erring, 3000, [&](lzp::Descriptor& desc) {
-    bench.memory.errors.push_back(ErrorRange{desc.in[2], desc.in[2] + 1, lzp::RespDecErr, true, false});
+  LongRequest erring = long_request(OpModexp, 0, 512, 512, word(2), minus(m2, 1), word(3), "self-check load error");
+  MadeUp made = made_up_job(bench, erring, 3000, [&](lzp::Descriptor& descriptor) {
+    bench.memory.errors.push_back(ErrorRange{descriptor.in[2], descriptor.in[2] + 1, lzp::RespDecErr, true, false});
   });
   if (made.result.expected.status != lzp::StBusError) fail("self-check: a load error before an even m");
   bench.memory.errors.clear();
@@ -1263,13 +1223,13 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
   // planted faults
   Bn m3 = random_modulus(bench, 1024);
   auto good = [&](uint8_t flags) {
-    LongSpec spec = modexp_spec(OpModexp, flags, 1024, 64, random_below(bench, m3, false), m3,
-                                random_exponent(bench, 64, true), "self-check fault job");
-    spec.place = {Place::at(3), Place::across_page(40), Place::at(5), Place::across_page(21)};
-    return made_up_job(bench, spec, 77777);
+    LongRequest request = long_request(OpModexp, flags, 1024, 64, random_below(bench, m3, false), m3,
+                                       random_exponent(bench, 64, true), "self-check fault job");
+    request.place = {Place::at(3), Place::across_page(40), Place::at(5), Place::across_page(21)};
+    return made_up_job(bench, request, 77777);
   };
   {
-    MadeUp job = good(0);  // the count of the class, for the fault of two counts
+    MadeUp job = good(0);  // first count of the class
     check_long(bench, job.job, job.result);
   }
   expect_caught("a wrong result byte", [&] {
@@ -1314,16 +1274,16 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
     check_long(bench, job.job, job.result);
   });
   expect_caught("a store by a refused job", [&] {
-    LongSpec spec = modexp_spec(OpModexp, 0, 1024, 64, m3, m3, word(3), "self-check refused job");
-    MadeUp job = made_up_job(bench, spec, 4000);
+    LongRequest request = long_request(OpModexp, 0, 1024, 64, m3, m3, word(3), "self-check refused job");
+    MadeUp job = made_up_job(bench, request, 4000);
     WriteRecord write{job.job.address[3], job.job.address[3] + 16, 2, 0, 1, 2, true};
     write.aw_address = job.job.address[3] & ~15ull;
     bench.memory.write_log.push_back(write);
     check_long(bench, job.job, job.result);
   });
   expect_caught("a load by a job refused for its lengths", [&] {
-    LongSpec spec = modexp_spec(OpModexp, 0, 1024, 1025, word(2), m3, word(3), "self-check length error");
-    MadeUp job = made_up_job(bench, spec, 0);
+    LongRequest request = long_request(OpModexp, 0, 1024, 1025, word(2), m3, word(3), "self-check length error");
+    MadeUp job = made_up_job(bench, request, 0);
     bench.memory.read_log.push_back(ReadRecord{job.job.address[0] & ~15ull, (job.job.address[0] & ~15ull) + 16, 1, 9});
     check_long(bench, job.job, job.result);
   });
@@ -1338,10 +1298,7 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
 
 namespace {
 
-// As the const_* cases: +jobs jobs (200 by default) of MODEXP at 2,048 bits
-// with random b, m and e of 2,048 bits, every second one while another ring's
-// slot is written through the key window and that ring gets a doorbell. One
-// record count and one port count, and every result against OpenSSL.
+// +jobs jobs of random b, m and e
 void constant_modexp(Bench& bench, bool prime) {
   int jobs = long_plusarg(bench, "jobs", 200);
   const int bits = 2048;
@@ -1352,13 +1309,14 @@ void constant_modexp(Bench& bench, bool prime) {
   std::vector<uint64_t> record, port;
   for (int i = 0; i < jobs; ++i) {
     Bn m = random_modulus(bench, bits);
-    LongSpec spec = modexp_spec(OpModexp, prime ? FlagPrime : 0, bits, bits, random_below(bench, m, prime), m,
-                                random_exponent(bench, bits, false),
-                                std::string(prime ? "MODEXP PRIME" : "MODEXP") + " 2048 job " + std::to_string(i));
-    spec.place = {Place::at(3), Place::at(5), Place::at(0), Place::at(9)};
-    uint64_t limit = long_wait_limit(spec);
+    LongRequest request =
+        long_request(OpModexp, prime ? FlagPrime : 0, bits, bits, random_below(bench, m, prime), m,
+                     random_exponent(bench, bits, false),
+                     std::string(prime ? "MODEXP PRIME" : "MODEXP") + " 2048 job " + std::to_string(i));
+    request.place = {Place::at(3), Place::at(5), Place::at(0), Place::at(9)};
+    uint64_t limit = long_wait_limit(request);
     long_watchdog(bench, 2 * limit);
-    LongSubmitted job = submit_long(bench, 1, spec);
+    LongSubmitted job = submit_long(bench, 1, request);
     bool traffic = i % 2 == 1;
     if (traffic) {
       bench.key_window(2, 40, random_scalar(bench, word(1000003)));
@@ -1367,16 +1325,16 @@ void constant_modexp(Bench& bench, bool prime) {
     JobResult result = bench.wait_job(1, limit);
     check_long(bench, job, result);
     if (traffic) bench.wait_job(2, limit);
-    if (result.record.status != lzp::StOk) fail(spec.what + " did not complete with OK");
+    if (result.record.status != lzp::StOk) fail(request.what + " did not complete with OK");
     record.push_back(result.record.cycles);
     port.push_back(result.port_cycles());
   }
   auto record_range = std::minmax_element(record.begin(), record.end());
   auto port_range = std::minmax_element(port.begin(), port.end());
-  std::printf("  constant modexp_2048 %s: jobs %d record %llu..%llu port %llu..%llu\n", prime ? "MODEXP PRIME" : "MODEXP",
-              jobs, static_cast<unsigned long long>(*record_range.first),
-              static_cast<unsigned long long>(*record_range.second),
-              static_cast<unsigned long long>(*port_range.first), static_cast<unsigned long long>(*port_range.second));
+  std::printf("  constant modexp_2048 %s: jobs %d record %llu..%llu port %llu..%llu\n",
+              prime ? "MODEXP PRIME" : "MODEXP", jobs, static_cast<unsigned long long>(*record_range.first),
+              static_cast<unsigned long long>(*record_range.second), static_cast<unsigned long long>(*port_range.first),
+              static_cast<unsigned long long>(*port_range.second));
   if (*record_range.first != *record_range.second) fail("record cycle count varies between jobs");
   if (*port_range.first != *port_range.second) fail("port cycle count varies between jobs");
 }
