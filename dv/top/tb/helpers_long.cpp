@@ -132,16 +132,7 @@ int long_plusarg(Bench& bench, const char* name, int fallback) {
 
 LongRequest long_request(uint8_t opcode, uint8_t flags, int mod_bits, int exp_bits, const Bn& b, const Bn& m,
                          const Bn& e, const std::string& what) {
-  LongRequest request;
-  request.opcode = opcode;
-  request.flags = flags;
-  request.mod_bits = mod_bits;
-  request.exp_bits = exp_bits;
-  request.b = b;
-  request.m = m;
-  request.e = e;
-  request.what = what;
-  return request;
+  return LongRequest{opcode, flags, mod_bits, exp_bits, b, m, e, {}, false, what};
 }
 
 // =============================================================================

@@ -36,10 +36,11 @@ Bn openssl_mod_exp(const Bn& b, const Bn& E, const Bn& m);
 // operand placement
 struct Place {
   int offset  = 0;      // from a 64-byte aligned address
-  bool across = false;  // straddles a 4 KiB boundary
-  int below   = 0;      // bytes before that boundary
+  bool across = false;  // placed against a 4 KiB boundary
+  int below   = 0;      // bytes before that boundary, negative after it
   static Place at(int offset) { return Place{offset, false, 0}; }
   static Place across_page(int below) { return Place{0, true, below}; }
+  static Place page_start(int offset) { return Place{0, true, -offset}; }
 };
 
 // =============================================================================

@@ -507,6 +507,51 @@ LZP_LONG_INT_TEST(modexp_bus_error_store, 3008) {
   }
 }
 
+// Every operand starts 15 bytes into a 4 KiB page, so each load and the
+// store is one burst of 33 beats. The error covers the last beat only.
+LZP_LONG_INT_TEST(modexp_bus_error_33_beats, 3026) {
+  long_boot(bench);
+  Bn m = random_modulus(bench, 4096);
+  LongRequest pub = long_request(OpModexpPub, BothBig, 4096, 4096, random_below(bench, m, false), m, word(65537),
+                                 "MODEXP_PUB 4096/4096 e = 65537, 33-beat bursts");
+  pub.place = {Place::page_start(15), Place::page_start(15), Place::page_start(15), Place::page_start(15)};
+  auto last_beat = [](uint64_t address) { return ((address + 511) & ~15ull); };
+  uint32_t ok_count = run_long(bench, 0, pub).record.cycles;
+
+  // loads
+  for (int k = 0; k < 3; ++k) {
+    int response = k == 1 ? lzp::RespDecErr : lzp::RespSlvErr;
+    LongRequest request = pub;
+    request.what =
+        pub.what + ", " + (response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the last beat of " + "bme"[k];
+    JobResult result = run_rule(bench, 0, request, lzp::StBusError, [&](lzp::Descriptor& descriptor) {
+      auto bursts = lzp::long_bursts(descriptor.in[k], 512);
+      if (bursts.size() != 1 || bursts.front().second - bursts.front().first != 33 * 16)
+        fail("harness: the load of " + std::string(1, "bme"[k]) + " is not one burst of 33 beats");
+      uint64_t beat = last_beat(descriptor.in[k]);
+      bench.memory.errors.push_back(ErrorRange{beat, beat + 16, response, true, false});
+    });
+    bench.memory.errors.clear();
+    if (result.record.cycles >= ok_count)
+      fail("'" + request.what + "' took " + std::to_string(result.record.cycles) +
+           " cycles, not below the job's own count of " + std::to_string(ok_count) + " (no product is formed)");
+  }
+
+  // store
+  for (int response : {lzp::RespSlvErr, lzp::RespDecErr}) {
+    LongRequest request = fresh_twin(bench, pub, "");
+    request.what = pub.what + ", " + (response == lzp::RespSlvErr ? "SLVERR" : "DECERR") + " on the last store beat";
+    uint64_t out = 0;
+    JobResult result = run_rule(bench, 0, request, lzp::StBusError, [&](lzp::Descriptor& descriptor) {
+      out = descriptor.out[0];
+      bench.memory.errors.push_back(ErrorRange{last_beat(out), last_beat(out) + 16, response, false, true});
+    });
+    bench.memory.errors.clear();
+    check_partial_result(bench, request, out, result.expected.blinding);
+  }
+  run_long(bench, 0, fresh_twin(bench, pub, pub.what + " after the bus errors"));
+}
+
 // =============================================================================
 // Stops during a long product
 // =============================================================================
@@ -850,10 +895,12 @@ LZP_LONG_INT_TEST(modexp_ignored_fields, 3016) {
   Bn key = random_bits(bench, 200);
   bench.key_window(0, 5, key);
   std::array<Place, 4> place = {Place::at(2), Place::at(13), Place::at(6), Place::at(10)};
+  // MODEXP_PUB counts compare only for one exponent length and weight.
+  Bn pub_exponent = random_exponent(bench, 256, false);
   auto request_of = [&](uint8_t opcode, uint8_t flags, const std::string& what) {
     Bn m = opcode == OpModexp && (flags & FlagPrime) ? prime : random_modulus(bench, 256);
-    LongRequest request = long_request(opcode, flags, 256, 256, random_below(bench, m, true), m,
-                                       random_exponent(bench, 256, false), what);
+    Bn e = opcode == OpModexpPub ? pub_exponent : random_exponent(bench, 256, false);
+    LongRequest request = long_request(opcode, flags, 256, 256, random_below(bench, m, true), m, e, what);
     request.m_prime = m == prime;
     request.place = place;
     return request;
