@@ -399,6 +399,14 @@ void check_partial_result(const Bench& bench, const LongRequest& request, uint64
 // Stops and entropy
 // =============================================================================
 
+bool is_load_of(const LongSubmitted& job, const ReadRecord& read) {
+  if (read.id != 1) return false;
+  for (const auto& operand : shapes_of(job).loads)
+    for (const auto& burst : operand)
+      if (overlaps(read.begin, read.end, burst)) return true;
+  return false;
+}
+
 bool loads_issued(const Bench& bench, const LongSubmitted& job) {
   Shapes shapes = shapes_of(job);
   size_t wanted = 0, seen = 0;

@@ -105,6 +105,7 @@ void check_partial_result(const Bench& bench, const LongRequest& request, uint64
 // Stops and entropy
 // =============================================================================
 
+bool is_load_of(const LongSubmitted& job, const ReadRecord& read);
 bool loads_issued(const Bench& bench, const LongSubmitted& job);
 bool nothing_stored(const Bench& bench, const LongSubmitted& job);
 void wait_into_products(Bench& bench, const LongSubmitted& job, uint64_t cycles, const std::string& what);

@@ -971,12 +971,13 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
     check_long(bench, running, ran);
     check_long(bench, queued, bench.wait_job(1, long_wait_limit(second)));
 
-    // loads before the record belong to the running job
+    // The queued job may load before the running job's record is seen, so
+    // loads are told apart by address.
     uint64_t last_load = 0, fetch = 0, first_store = UINT64_MAX;
     for (size_t i = running.reads_from; i < bench.memory.read_log.size(); ++i) {
       const ReadRecord& read = bench.memory.read_log[i];
       if (read.id == 0 && read.begin == second_descriptor && !fetch) fetch = read.accept_cycle;
-      if (read.id == 1 && read.accept_cycle < ran.completion_cycle) last_load = std::max(last_load, read.accept_cycle);
+      if (is_load_of(running, read)) last_load = std::max(last_load, read.accept_cycle);
     }
     for (size_t i = running.writes_from; i < bench.memory.write_log.size(); ++i)
       if (bench.memory.write_log[i].id == 2) {
@@ -988,8 +989,10 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
                 static_cast<unsigned long long>(last_load), static_cast<unsigned long long>(fetch),
                 static_cast<unsigned long long>(first_store));
     if (fetch <= last_load + bench.memory.read_latency)
-      fail(name + ": the queued descriptor was fetched " + std::to_string(fetch - last_load) +
-           " cycles after the last operand load's AR, before its data (the quiet window starts at the first product)");
+      fail(name + ": the queued descriptor was fetched " +
+           (fetch < last_load ? std::to_string(last_load - fetch) + " cycles before"
+                              : std::to_string(fetch - last_load) + " cycles after") +
+           " the last operand load's AR, before its data (the quiet window starts at the first product)");
     if (fetch >= first_store)
       fail(name + ": the queued descriptor was fetched only after the running job's result store");
   }
