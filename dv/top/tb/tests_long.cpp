@@ -507,8 +507,8 @@ LZP_LONG_INT_TEST(modexp_bus_error_store, 3008) {
   }
 }
 
-// Every operand starts 15 bytes into a 4 KiB page, so each load and the
-// store is one burst of 33 beats. The error covers the last beat only.
+// Every operand starts 15 bytes into a 4 KiB page, which makes each load and
+// the store one burst of 33 beats. The error covers the last beat only.
 LZP_LONG_INT_TEST(modexp_bus_error_33_beats, 3026) {
   long_boot(bench);
   Bn m = random_modulus(bench, 4096);
@@ -998,7 +998,7 @@ LZP_LONG_INT_TEST(modexp_prefetch_window, 3017) {
   }
 }
 
-// Stalls move the count, so these jobs have no count class.
+// Stalls move the count, and these jobs have no count class.
 LZP_LONG_INT_TEST(modexp_backpressure, 3020) {
   long_boot(bench);
   bench.memory.ready_chance = 55;
