@@ -32,6 +32,26 @@ if [ -z "$cases" ]; then
   exit 1
 fi
 
+# cases left out of this run
+# A name the list does not hold fails the run, because a case renamed or
+# moved to another list would otherwise run without notice.
+if [ -n "${TOP_SKIP:-}" ]; then
+  for name in $TOP_SKIP; do
+    if ! grep -qx -- "$name" <<< "$cases"; then
+      echo "top: $name, to be left out, is not a $group case"
+      echo "top: 0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  cases=$(grep -vx $(printf -- '-e %s ' $TOP_SKIP) <<< "$cases")
+  echo "top: left out of this run: $(echo $TOP_SKIP)"
+  if [ -z "$cases" ]; then
+    echo "top: every $group case is left out"
+    echo "top: 0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
 # the fault cases, from the build with the fault injector
 fault_cases=""
 if [ -n "$fault_binary" ]; then

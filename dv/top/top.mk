@@ -74,7 +74,7 @@ top-cycles:
 	    /^PASS const_/ && jobs > 0 { n = substr($$3, 2) / jobs; if (n > best[$$2]) best[$$2] = n } \
 	    END { for (name in best) printf "%s %.0f\n", name, best[name] }' $(TOP_CONST_LOGS); } > $(TOP_BUILD)/cycles-new.txt
 	@{ echo "# $(TOP_RULE)"; echo "# case_cycles.txt : cycles of each case, for the run order"; echo "# $(TOP_RULE)"; \
-	  echo; echo "# written by make top-cycles from the logs of make test-top test-top-long test-const"; \
+	  echo; echo "# written by make top-cycles from the logs of make test-top test-top-long test-top-long-int test-const"; \
 	  awk 'FILENAME == ARGV[1] { new[$$1] = $$2; next } FILENAME == ARGV[2] { if (NF == 2 && $$1 !~ /^#/) old[$$1] = $$2; next } \
 	    $$1 in new { print $$1, new[$$1]; next } $$1 in old { print $$1, old[$$1] }' \
 	    $(TOP_BUILD)/cycles-new.txt $(TOP_DIR)/case_cycles.txt $(TOP_BUILD)/cases.txt | LC_ALL=C sort; \
@@ -115,22 +115,35 @@ test-const-full:
 # Long-integer programs (interface specification, section 12)
 # ---------------------------------------------------------------------------
 
-# Kept out of TOP_TESTS, so that make test and CI do not change: a build
-# without the first long-integer stage refuses its opcodes with BAD_OPCODE,
-# and every case of the list fails on it. The target runs the long-int cases
-# as test-top-long runs its list, and then the constant-count pairs at
-# LONG_INT_CONST_JOBS jobs (2, the CI subset) in as many processes.
+# CI runs every long-int case but those of LONG_INT_SLOW, then the two
+# constant-count pairs at LONG_INT_CONST_JOBS jobs in as many processes. A
+# name in LONG_INT_SLOW that the list does not hold fails the run.
+# test-top-long-int-full runs every case and the same pairs, outside CI, and
 # test-const-long-int runs the pairs at CONST_JOBS (200) in CONST_SLICES.
+# The coverage runs set LONG_INT_PAIRS=0 and run the cases alone.
+LONG_INT_SLOW       := modexp_3072 modexp_4096 modexp_4096_exp_full modexp_pub_4096 modexp_2048
 LONG_INT_CONST_JOBS ?= 2
+LONG_INT_PAIRS      ?= 1
 
-.PHONY: test-top-long-int test-const-long-int
+TOP_TESTS += test-top-long-int
 
+.PHONY: test-top-long-int test-top-long-int-full test-const-long-int
+
+LONG_INT_RUN = status=0; \
+	TOP_SKIP="$(LONG_INT_SKIP)" TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-int $(TOP_KNOWN) $(TOP_OBJ) || status=1; \
+	$(if $(filter 1,$(LONG_INT_PAIRS)),$(CONST_RUN) $(LONG_INT_CONST_JOBS) $(LONG_INT_CONST_JOBS) \
+	  $$($(TOP_BIN) +list=long-int-const) || status=1;) \
+	exit $$status
+
+test-top-long-int: LONG_INT_SKIP = $(LONG_INT_SLOW)
 test-top-long-int:
 	+@$(TOP_LOCKED_BUILD)
-	@status=0; \
-	TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-int $(TOP_KNOWN) $(TOP_OBJ) || status=1; \
-	$(CONST_RUN) $(LONG_INT_CONST_JOBS) $(LONG_INT_CONST_JOBS) $$($(TOP_BIN) +list=long-int-const) || status=1; \
-	exit $$status
+	@$(LONG_INT_RUN)
+
+test-top-long-int-full: LONG_INT_SKIP =
+test-top-long-int-full:
+	+@$(TOP_LOCKED_BUILD)
+	@$(LONG_INT_RUN)
 
 test-const-long-int:
 	+@$(TOP_LOCKED_BUILD)
