@@ -31,16 +31,14 @@ test: $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
 # Every check of CI under one job server, which the run scripts also draw
 # their cases from. Make starts prerequisites in the order given, so the
-# longest chains come first: the long top-level cases (the long stress cases
-# are the longest single cases), the coverage builds and runs, the sequencer
-# tests and the planted bugs.
-CI_FIRST := test-top-long coverage test-seq-long test-seq-rtl test-seq mutants-ci test-const test-top
+# longest chains come first: the coverage builds and runs (the long-integer
+# cases there take about three times their simulator time), the long-integer
+# cases with their constant-count pairs, which run after them, the long
+# top-level cases, the sequencer tests and the planted bugs.
+CI_FIRST := coverage test-top-long-int test-top-long test-seq-long test-seq-rtl test-seq mutants-ci \
+            test-const test-top
 
 ci: $(CI_FIRST) lint test elab formal mutants-ci coverage
-
-# The long-integer unit is not yet instantiated in lzp_top, so it is linted
-# as a second top on the files it uses.
-BN_LINT_FILES := $(filter rtl/lzp_pkg.sv rtl/lzp_ram_tiles.sv rtl/lzp_ram_1rw.sv rtl/lzp_bn%,$(RTL_FILES))
 
 # Verilator and slang on both shipped builds (simulation models and macros),
 # and the formatter, which must leave every RTL file as it is
@@ -49,10 +47,6 @@ lint:
 	$(VERILATOR_LINT) --top-module lzp_top -DSYNTHESIS lint/waivers.vlt $(MACROS) $(RTL_FILES)
 	$(SLANG) --top lzp_top $(RTL_FILES)
 	$(SLANG) --top lzp_top -DSYNTHESIS $(MACROS) $(RTL_FILES)
-	$(VERILATOR_LINT) --top-module lzp_bn lint/waivers.vlt $(BN_LINT_FILES)
-	$(VERILATOR_LINT) --top-module lzp_bn -DSYNTHESIS lint/waivers.vlt $(MACROS) $(BN_LINT_FILES)
-	$(SLANG) --top lzp_bn $(BN_LINT_FILES)
-	$(SLANG) --top lzp_bn -DSYNTHESIS $(MACROS) $(BN_LINT_FILES)
 	$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify --inplace $(RTL_FILES)
 	@echo "lint: passed"
 
