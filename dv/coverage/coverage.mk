@@ -6,11 +6,14 @@ COV_MK         := $(lastword $(MAKEFILE_LIST))
 COV_BUILD      := $(BUILD)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_HOOK       := $(abspath dv/coverage/cov_hook.cpp)
-COV_LONGEST    := test-seq-rtl test-top test-seq
+COV_LONGEST    := test-top-long-int test-seq-rtl test-top test-seq
 # The long and constant-count top-level cases share the top-level build and add
 # no lines of their own, and neither does the long sequencer run, so they are
-# left out to avoid two builds of one binary at once and to save time.
+# left out to avoid two builds of one binary at once and to save time. The
+# long-integer cases of CI run in the top-level build without their
+# constant-count pairs (LONG_INT_PAIRS=0 below).
 COV_ALL         = $(filter-out test-top-long test-const,$(TOP_TESTS)) $(filter-out test-seq-long,$(UNIT_TESTS))
+COV_TOP        := test-top test-top-long-int
 COV_TESTS      ?= $(foreach test,$(COV_LONGEST),$(filter $(test),$(COV_ALL))) $(filter-out $(COV_LONGEST),$(COV_ALL))
 COV_COMMA      := ,
 
@@ -55,14 +58,14 @@ COV_RUNS   := $(addprefix coverage-,$(COV_RUN_NAMES))
 COV_PARTS  := $(foreach name,$(COV_RUN_NAMES),$(if $(findstring .,$(name)),$(name)))
 COV_DIRS   := $(addprefix $(COV_BUILD)/,data logs top $(notdir $(wildcard dv/unit/*)))
 COV_MAKE    = $(MAKE) --no-print-directory SIMULATOR=verilator BUILD=$(COV_BUILD) SIM='$(COV_SIM)' \
-              TOP_FAULT_SEPARATE=0
+              TOP_FAULT_SEPARATE=0 LONG_INT_PAIRS=0
 
 # The builds that several runs wait for (each test with parts, and the
-# top-level testbench) are made first, in a make call of their own. Within one
-# call make would start the short runs behind them before the parts whose
-# build has just ended.
+# top-level testbench of COV_TOP) are made first, in a make call of their own.
+# Within one call make would start the short runs behind them before the parts
+# whose build has just ended.
 COV_BUILT  := $(addsuffix .build,$(sort $(basename $(COV_PARTS)))) \
-              $(if $(filter test-top,$(COV_RUN_NAMES)),top-build)
+              $(if $(filter $(COV_TOP),$(COV_RUN_NAMES)),top-build)
 COV_BUILDS := $(addprefix coverage-build-,$(COV_BUILT))
 
 .PHONY: coverage-builds $(COV_BUILDS) $(COV_RUNS)
