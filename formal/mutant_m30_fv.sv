@@ -37,7 +37,9 @@ module mutant_m30_fv
     .long_req_ready_o (),
     .long_req_i       ('0),
     .long_rsp_valid_o (),
-    .long_rsp_o       ()
+    .long_rsp_o       (),
+    .long_scrub_i     (1'b0),
+    .long_scrub_busy_o()
   );
 
   logic started_q = 1'b0;

@@ -32,7 +32,9 @@ module lzp_gfpmul
   output logic      long_req_ready_o,
   input  long_req_t long_req_i,
   output logic      long_rsp_valid_o,
-  output long_rsp_t long_rsp_o
+  output long_rsp_t long_rsp_o,
+  input  logic      long_scrub_i,
+  output logic      long_scrub_busy_o
 );
 
   // ===========================================================================
@@ -764,6 +766,8 @@ module lzp_gfpmul
     .rsp_o        (long_rsp_o),
     .short_idle_i (short_idle),
     .busy_o       (long_busy),
+    .scrub_i      (long_scrub_i),
+    .scrub_busy_o (long_scrub_busy_o),
     .issue_valid_o(long_issue_valid),
     .issue_x_o    (long_issue_x),
     .issue_y_o    (long_issue_y),

@@ -23,6 +23,10 @@ module lzp_gfpmul_long
   input  logic short_idle_i,
   output logic busy_o,
 
+  // end-of-job scrub
+  input  logic scrub_i,
+  output logic scrub_busy_o,
+
   // one 64 x 256 row into the shared multipliers
   output logic                                           issue_valid_o,
   output logic [ Cfg.WordWidth-1:0]                      issue_x_o,
@@ -167,8 +171,18 @@ module lzp_gfpmul_long
     end
   end
 
+  // cleared by the scrub, once no product is left
+  logic scrub_pending_q;
+  logic scrub_clear;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      for (int x = 0; x < 2; x++) begin
+        ctx_words_q[x]  <= LongWordsWidth'(ChunkWords);
+        ctx_n0inv_q[x]  <= '0;
+        ctx_secret_q[x] <= 1'b0;
+      end
+    end else if (scrub_clear) begin
       for (int x = 0; x < 2; x++) begin
         ctx_words_q[x]  <= LongWordsWidth'(ChunkWords);
         ctx_n0inv_q[x]  <= '0;
@@ -185,7 +199,9 @@ module lzp_gfpmul_long
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < ModChunks; c++) begin
-      if (accept_mod && req_mod_index[c]) begin
+      if (scrub_clear) begin
+        modulus_q[c] <= '0;
+      end else if (accept_mod && req_mod_index[c]) begin
         modulus_q[c] <= keep_words(req_i.data, CountWidth'(req_i.chunk), req_words);
       end
     end
@@ -547,10 +563,20 @@ module lzp_gfpmul_long
   end
 
   // Accumulator words need no reset: a product clears its region when it is
-  // accepted and reads nothing it has not written.
+  // accepted and reads nothing it has not written. The scrub clears them so
+  // that no value of a job is left behind.
   always_ff @(posedge clk_i) begin
-    v_q   <= v_d;
-    kin_q <= kin_d;
+    if (scrub_clear) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int g = 0; g < BankWords; g++) begin
+          v_q[b][g]   <= '0;
+          kin_q[b][g] <= '0;
+        end
+      end
+    end else begin
+      v_q   <= v_d;
+      kin_q <= kin_d;
+    end
   end
 
   // ===========================================================================
@@ -891,6 +917,26 @@ module lzp_gfpmul_long
     rsp_o.data          = result_data_q;
   end
 
+  // ===========================================================================
+  // Scrub
+  // ===========================================================================
+
+  // A scrub request waits until no product is left in the long mode, and
+  // then clears the contexts, the modulus buffer and both accumulator banks
+  // in one cycle.
+  assign scrub_clear  = scrub_pending_q && !busy_o && !final_busy_q && !rsp_valid_o;
+  assign scrub_busy_o = scrub_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_pending_q <= 1'b0;
+    end else if (scrub_i) begin
+      scrub_pending_q <= 1'b1;
+    end else if (scrub_clear) begin
+      scrub_pending_q <= 1'b0;
+    end
+  end
+
   logic unused;
 
   assign unused = ^{feed_row.low, feed_row.window, feed_row.last, update_row.fetch_a, final_lane};
@@ -930,6 +976,9 @@ module lzp_gfpmul_long
   assert property (window_in_region);
   assert property (context_one_fits);
   assert property (plain_length);
+
+  a_no_request_in_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_pending_q |-> !accept);
 `endif
 
 endmodule

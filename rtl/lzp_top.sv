@@ -127,6 +127,7 @@ module lzp_top
   logic                                bn_flush;
   logic                                bn_scrub;
   logic                                bn_scrub_busy;
+  logic                                long_scrub_busy;
   logic                                bn_error;
   logic                                dma_bn_valid;
   logic                                dma_bn_ready;
@@ -325,7 +326,7 @@ module lzp_top
     .bn_idle_i        (bn_idle),
     .bn_flush_o       (bn_flush),
     .bn_scrub_o       (bn_scrub),
-    .bn_scrub_busy_i  (bn_scrub_busy),
+    .bn_scrub_busy_i  (bn_scrub_busy || long_scrub_busy),
     .bn_error_i       (bn_error)
   );
 
@@ -436,11 +437,13 @@ module lzp_top
     .lat_p_o    (lat_gp_p),
     .lat_n_o    (lat_gp_n),
 
-    .long_req_valid_i(long_valid),
-    .long_req_ready_o(long_ready),
-    .long_req_i      (long_req),
-    .long_rsp_valid_o(long_rsp_valid),
-    .long_rsp_o      (long_rsp)
+    .long_req_valid_i (long_valid),
+    .long_req_ready_o (long_ready),
+    .long_req_i       (long_req),
+    .long_rsp_valid_o (long_rsp_valid),
+    .long_rsp_o       (long_rsp),
+    .long_scrub_i     (bn_scrub),
+    .long_scrub_busy_o(long_scrub_busy)
   );
 
   lzp_alu #(

@@ -74,7 +74,9 @@ module tb_gfpmul
     .long_req_ready_o(),
     .long_req_i      ('0),
     .long_rsp_valid_o(),
-    .long_rsp_o      ()
+    .long_rsp_o      (),
+    .long_scrub_i    (1'b0),
+    .long_scrub_busy_o()
   );
 
   assign rsp_dst_o    = rsp.dst;

@@ -181,6 +181,7 @@ class Harness {
     feeds_a_.clear();
     feeds_b_.clear();
     top_->req_valid_i = 0;
+    top_->scrub_i = 0;
     clock_.reset(4, 1, [&] { observe(); });
   }
 
@@ -194,6 +195,22 @@ class Harness {
 
   void idle(int cycles) {
     for (int i = 0; i < cycles; i++) step();
+  }
+
+  // Raises the scrub for one cycle, waits until it has cleared the long mode
+  // and returns the cycles it took.
+  int scrub() {
+    top_->scrub_i = 1;
+    step();
+    top_->scrub_i = 0;
+    int cycles = 1;
+    while (top_->scrub_busy_o && cycles < 40 * kTimeout) {
+      step();
+      ++cycles;
+    }
+    check(!top_->scrub_busy_o, "scrub never ended");
+    check(top_->scrubbed_o, "scrub left a context, modulus or accumulator word set");
+    return cycles;
   }
 
   void drain() {
@@ -589,6 +606,28 @@ void test_reset(Harness& tb) {
   std::printf("reset with products in flight: %s\n", tb.failed() == before ? "ok" : "FAILED");
 }
 
+// A scrub raised with products in flight waits for them, clears the long
+// mode, and the next job loads its context again.
+void test_scrub(Harness& tb) {
+  int before = tb.failed();
+  mpz_class modulus = random_modulus(64, true);
+  tb.load_context(0, modulus, 64, true);
+  tb.product(0, 0, false, random_below(modulus), random_below(modulus), "before scrub");
+  tb.product(0, 1, false, random_below(modulus), random_below(modulus), "before scrub");
+  tb.idle(20);
+  int cycles = tb.scrub();
+  tb.check(tb.in_flight() == 0, "scrub ended with products in flight");
+  tb.drain();
+
+  mpz_class second = random_modulus(12, true);
+  tb.load_context(0, second, 12, false);
+  for (int i = 0; i < 4; i++) {
+    tb.product(0, i % kIds, false, random_below(second), random_below(second), "after scrub");
+  }
+  tb.drain();
+  std::printf("scrub with products in flight: %d cycles, %s\n", cycles, tb.failed() == before ? "ok" : "FAILED");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -600,13 +639,14 @@ int main(int argc, char** argv) {
   {
     Harness tb(context.get(), tally);
     // +cases=N runs the cases of the set bits of N, in the order below
-    uint64_t cases = lzp_tb::plusarg(context.get(), "cases", 0x1f);
+    uint64_t cases = lzp_tb::plusarg(context.get(), "cases", 0x3f);
     tb.reset();
     if (cases & 0x01) test_tags(tb);
     if (cases & 0x02) test_plain(tb);
     if (cases & 0x04) test_throughput(tb, tally);
     if (cases & 0x08) test_lengths(tb);
     if (cases & 0x10) test_reset(tb);
+    if (cases & 0x20) test_scrub(tb);
   }
   return tally.finish("gfpmul-long");
 }

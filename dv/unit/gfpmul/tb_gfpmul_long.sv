@@ -38,6 +38,11 @@ module tb_gfpmul_long
   output logic                        rsp_secret_o,
   output logic [  LongChunkWidth-1:0] rsp_data_o,
 
+  // scrub, and whether it left the long mode clear
+  input  logic scrub_i,
+  output logic scrub_busy_o,
+  output logic scrubbed_o,
+
   // short-mode port, held idle
   output logic short_ready_o,
   output logic short_rsp_valid_o
@@ -84,9 +89,27 @@ module tb_gfpmul_long
     .long_req_valid_i(req_valid_i),
     .long_req_ready_o(req_ready_o),
     .long_req_i      (req),
-    .long_rsp_valid_o(rsp_valid_o),
-    .long_rsp_o      (rsp)
+    .long_rsp_valid_o (rsp_valid_o),
+    .long_rsp_o       (rsp),
+    .long_scrub_i     (scrub_i),
+    .long_scrub_busy_o(scrub_busy_o)
   );
+
+  // every context, modulus and accumulator word reads zero
+  always_comb begin
+    scrubbed_o = 1'b1;
+    for (int x = 0; x < 2; x++) begin
+      if (u_dut.u_long.ctx_n0inv_q[x] != '0 || u_dut.u_long.ctx_secret_q[x]) scrubbed_o = 1'b0;
+    end
+    for (int c = 0; c < LongMaxWords * WordWidth / LongChunkWidth; c++) begin
+      if (u_dut.u_long.modulus_q[c] != '0) scrubbed_o = 1'b0;
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int g = 0; g < LongMaxWords + 2 * LongChunkWidth / WordWidth; g++) begin
+        if (u_dut.u_long.v_q[b][g] != '0 || u_dut.u_long.kin_q[b][g] != '0) scrubbed_o = 1'b0;
+      end
+    end
+  end
 
   assign fetch_a_o       = rsp.fetch_a;
   assign fetch_b_o       = rsp.fetch_b;

@@ -262,8 +262,10 @@ module modexp_tb_top
     .long_req_valid_i(long_valid),
     .long_req_ready_o(long_ready),
     .long_req_i      (long_req),
-    .long_rsp_valid_o(long_rsp_valid),
-    .long_rsp_o      (long_rsp)
+    .long_rsp_valid_o (long_rsp_valid),
+    .long_rsp_o       (long_rsp),
+    .long_scrub_i     (bn_scrub),
+    .long_scrub_busy_o()
   );
 
   assign bn_dma_rsp_data_o   = bn_dma_rsp.data;
