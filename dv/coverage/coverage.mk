@@ -14,6 +14,10 @@ COV_LONGEST    := test-top-long-int test-seq-rtl test-top test-seq
 # constant-count pairs (LONG_INT_PAIRS=0 below).
 COV_ALL         = $(filter-out test-top-long test-const,$(TOP_TESTS)) $(filter-out test-seq-long,$(UNIT_TESTS))
 COV_TOP        := test-top test-top-long-int
+# The longer long-integer cases of CI run about three times slower with
+# coverage, so the coverage runs leave them out and count only the others.
+COV_LONG_INT_SKIP := modexp_1024 modexp_bus_error_33_beats modexp_then_point_mul modexp_pub_2048 \
+                     modexp_corner_values modexp_count_rule modexp_length_edges modexp_blinding_words
 COV_TESTS      ?= $(foreach test,$(COV_LONGEST),$(filter $(test),$(COV_ALL))) $(filter-out $(COV_LONGEST),$(COV_ALL))
 COV_COMMA      := ,
 
@@ -58,7 +62,7 @@ COV_RUNS   := $(addprefix coverage-,$(COV_RUN_NAMES))
 COV_PARTS  := $(foreach name,$(COV_RUN_NAMES),$(if $(findstring .,$(name)),$(name)))
 COV_DIRS   := $(addprefix $(COV_BUILD)/,data logs top $(notdir $(wildcard dv/unit/*)))
 COV_MAKE    = $(MAKE) --no-print-directory SIMULATOR=verilator BUILD=$(COV_BUILD) SIM='$(COV_SIM)' \
-              TOP_FAULT_SEPARATE=0 LONG_INT_PAIRS=0
+              TOP_FAULT_SEPARATE=0 LONG_INT_PAIRS=0 LONG_INT_SLOW='$(LONG_INT_SLOW) $(COV_LONG_INT_SKIP)'
 
 # The builds that several runs wait for (each test with parts, and the
 # top-level testbench of COV_TOP) are made first, in a make call of their own.

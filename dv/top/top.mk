@@ -121,7 +121,7 @@ test-const-full:
 # test-top-long-int-full runs every case and the same pairs, outside CI, and
 # test-const-long-int runs the pairs at CONST_JOBS (200) in CONST_SLICES.
 # The coverage runs set LONG_INT_PAIRS=0 and run the cases alone.
-LONG_INT_SLOW       := modexp_3072 modexp_4096 modexp_4096_exp_full modexp_pub_4096 modexp_2048
+LONG_INT_SLOW       := modexp_2048 modexp_3072 modexp_4096 modexp_4096_exp_full modexp_pub_3072 modexp_pub_4096
 LONG_INT_CONST_JOBS ?= 2
 LONG_INT_PAIRS      ?= 1
 
