@@ -405,6 +405,7 @@ module lzp_bn_exec
             flags_o[BnFlagFits] <= fits_q;
           end
           BS_CMP, BS_SUB: begin
+            flags_o[BnFlagZero]   <= zero_q && op_q.kind == BS_CMP;
             flags_o[BnFlagBorrow] <= !carry_q;
             flags_o[BnFlagEqual]  <= equal_q;
           end

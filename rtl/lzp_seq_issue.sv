@@ -281,7 +281,10 @@ module lzp_seq_issue
   // ===========================================================================
 
   logic   cond_true;
+  logic   long_prime;
   count_t loop_count;
+
+  assign long_prime = job_i.desc.flags[FlagPrime] && job_i.desc.opcode == OP_MODEXP;
 
   always_comb begin
     case (ir.cond)
@@ -300,9 +303,11 @@ module lzp_seq_issue
       CdScalar0:  cond_true = scalar_bit_i[0];
       CdScalar1:  cond_true = scalar_bit_i[1];
       CdCoz:      cond_true = (curve_i.field == FIELD_PRIME) && (curve_i.ladder == LADDER_COZ);
-      CdPrime:    cond_true = job_i.desc.flags[FlagPrime] && job_i.desc.opcode == OP_MODEXP;
+      CdPrime:    cond_true = long_prime;
       CdModexp:   cond_true = (job_i.desc.opcode == OP_MODEXP);
       CdWide:     cond_true = 32'(long_len_i[0].mod_words) > LongMaxWords / 2;
+      CdRange:    cond_true = flags_q[FlagZero] && flags_q[FlagLess] && flags_q[FlagEqual];
+      CdBase:     cond_true = flags_q[FlagLess] && !(flags_q[FlagZero] && long_prime);
       default:    cond_true = 1'b1;
     endcase
   end

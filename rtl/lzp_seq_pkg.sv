@@ -52,6 +52,10 @@ package lzp_seq_pkg;
   localparam logic [CondWidth-1:0] CdPrime = 5'd16;
   localparam logic [CondWidth-1:0] CdModexp = 5'd17;
   localparam logic [CondWidth-1:0] CdWide = 5'd18;
+  // every flag of a long range check (odd, top bit, fits)
+  localparam logic [CondWidth-1:0] CdRange = 5'd19;
+  // b < m, and b not zero under PRIME, from one long compare
+  localparam logic [CondWidth-1:0] CdBase = 5'd20;
 
   // loop count sources, selected by UC_LOOP in the same field
   localparam logic [CondWidth-1:0] LcImm = 5'd0;

@@ -24,19 +24,17 @@ module lzp_seq_rom_long
       LgEntry + 1: data_o = lload(PtIn1, RgM, 0);
       LgEntry + 2: data_o = lload(PtIn2, RgE, 1);
 
-      // modulus odd, top bit set, nothing above it
+      // Modulus odd, top bit set, nothing above it. Every check ends in one
+      // branch on a combined flag, so a refused job leaves at the same cycle
+      // whichever part of the check failed.
       LgEntry + 3: data_o = lg(BN_LRANGE, RgM, RgFree, RgFree, LxModBits, 0, MFl);
-      LgEntry + 4: data_o = jf(CdZero, LgInvalid);
-      LgEntry + 5: data_o = jf(CdLess, LgInvalid);
-      LgEntry + 6: data_o = jf(CdEqual, LgInvalid);
+      LgEntry + 4: data_o = jf(CdRange, LgInvalid);
 
       // base below the modulus, and not zero when blinded
-      LgEntry + 7:  data_o = lx(BN_LCMP, RgB, RgM, None, MFl);
-      LgEntry + 8:  data_o = jf(CdLess, LgInvalid);
-      LgEntry + 9:  data_o = jf(CdPrime, LgExponent);
-      LgEntry + 10: data_o = lx(BN_LZERO, RgB, None, None, MFl);
-      LgEntry + 11: data_o = jt(CdZero, LgInvalid);
+      LgEntry + 5: data_o = lx(BN_LCMP, RgB, RgM, None, MFl);
+      LgEntry + 6: data_o = jf(CdBase, LgInvalid);
 
+      // exponent below 2^exp_bits
       LgExponent + 0: data_o = lg(BN_LRANGE, RgE, RgFree, RgFree, LxExpBits, 0, MFl);
       LgExponent + 1: data_o = jf(CdEqual, LgInvalid);
 

@@ -213,7 +213,7 @@ package lzp_seq_rom_pkg;
   localparam pc_t CzConvert = CzLadder + 11'd19;
   localparam pc_t CzTail = CzConvert + 11'd16;
   localparam pc_t LgEntry = 11'd1536;
-  localparam pc_t LgExponent = LgEntry + 11'd12;
+  localparam pc_t LgExponent = LgEntry + 11'd7;
   localparam pc_t LgConst = LgExponent + 11'd17;
   localparam pc_t LgBinary = LgConst + 11'd14;
   localparam pc_t LgFound = LgBinary + 11'd8;

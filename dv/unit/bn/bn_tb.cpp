@@ -514,6 +514,7 @@ struct Checker {
         writes = false;
         if (av < bv) expected_flags |= kFlagBorrow;
         if (av == bv) expected_flags |= kFlagEqual;
+        if (av == 0) expected_flags |= kFlagZero;
         break;
       case LZERO:
         writes = false;
@@ -641,6 +642,7 @@ int main(int argc, char** argv) {
           check.arith(op, n, p, x, y, ta, tb, "edge/random");
         }
         check.arith(LCMP, n, p, x, x, ta, tb, "equal");
+        check.arith(LCMP, n, p, 0, y, ta, tb, "zero a");
         check.arith(LSUB, n, p, x, x, ta, tb, "equal");
         // carry through every word
         check.arith(LADD, n, p, (mpz_class(1) << bits) - 1, 1, ta, tb, "carry chain");
@@ -712,7 +714,8 @@ int main(int argc, char** argv) {
     const mpz_class sum = (x + y) % modn;
     const mpz_class diff = ((sum - y) % modn + modn) % modn;
     ok = ok && bench.read_value(8 * kRegion, n) == diff && diff == x;
-    ok = ok && cmp_flags == kFlagEqual && zero_flags == (x == 0 ? kFlagZero : 0);
+    const int zero_flag = x == 0 ? kFlagZero : 0;
+    ok = ok && cmp_flags == (kFlagEqual | zero_flag) && zero_flags == zero_flag;
     tally.check(ok, "back-to-back chain n %d", n);
   }
 

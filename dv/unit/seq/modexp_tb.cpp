@@ -649,13 +649,14 @@ struct Cases {
   }
 
   // job refused or failed before any product
-  void refused(const Job& job, int status, bool zero_count, const std::string& what) {
+  Result refused(const Job& job, int status, bool zero_count, const std::string& what) {
     const Result res = bench.run(job);
     bool ok = !res.timed_out && res.status == status && !res.stored && res.draws == 0 &&
               res.products == 0 && res.plain == 0;
     if (zero_count) ok = ok && res.cycles == 0 && res.loads == 0;
     tally.record(ok, what + ": status " + std::to_string(res.status) + ", cycles " +
                          std::to_string(res.cycles) + ", loads " + std::to_string(res.loads));
+    return res;
   }
 
   // -----------------------------------------------------------------------------
@@ -762,16 +763,32 @@ struct Cases {
       const char* what;
       int         flags;
       int         change;
+      int         check;
     };
-    const Bad bad[] = {{"even m", 0, 0},          {"m top bit clear", 0, 1},
-                       {"m above mod_bits", 0, 2}, {"b = m", 0, 3},
-                       {"b > m", 0, 4},            {"b = 0 with PRIME", kPrime, 5},
-                       {"e above exp_bits", 0, 6}, {"e above exp_bits, PRIME", kPrime, 6}};
-    std::map<int, uint64_t> counts;
+    const Bad bad[] = {{"even m", 0, 0, 4},
+                       {"m top bit clear", 0, 1, 4},
+                       {"m above mod_bits", 0, 2, 4},
+                       {"even m, PRIME", kPrime, 0, 4},
+                       {"m top bit clear, PRIME", kPrime, 1, 4},
+                       {"m above mod_bits, PRIME", kPrime, 2, 4},
+                       {"b = m", 0, 3, 5},
+                       {"b > m", 0, 4, 5},
+                       {"b = m, PRIME", kPrime, 3, 5},
+                       {"b = 0 with PRIME", kPrime, 5, 5},
+                       {"e above exp_bits", 0, 6, 6},
+                       {"e above exp_bits, PRIME", kPrime, 6, 6}};
+
+    // Every failing part of one check must take the count of the check, so
+    // the operands sit at fixed addresses.
+    std::map<std::string, std::vector<std::pair<std::string, uint64_t>>> classes;
     for (const Bad& c : bad) {
       for (int opcode : {kOpModexpPub, kOpModexp}) {
         if (c.change == 5 && opcode == kOpModexpPub) continue;
         Job job = random_job(opcode, 260, 203, c.flags, false);
+        job.in0 = kIn0 + 5;
+        job.in1 = kIn1 + 9;
+        job.in2 = kIn2 + 14;
+        job.out0 = kOut0 + 3;
         switch (c.change) {
           case 0: job.m -= 1; break;
           case 1: job.m -= mpz_class(1) << 259; break;
@@ -783,8 +800,23 @@ struct Cases {
         }
         // the loads cut the value to its byte length, so m above mod_bits
         // sits in the top byte
-        refused(job, kOperandInvalid, false, std::string(name_of(opcode)) + " " + c.what);
+        const Result res =
+            refused(job, kOperandInvalid, false, std::string(name_of(opcode)) + " " + c.what);
+        const bool blinded = opcode == kOpModexp && (c.flags & kPrime);
+        const std::string name = std::string(name_of(opcode)) + (blinded ? " PRIME" : "") +
+                                 " check " + std::to_string(c.check);
+        classes[name].emplace_back(c.what, res.cycles);
       }
+    }
+    for (const auto& [name, runs] : classes) {
+      if (runs.size() < 2) continue;
+      bool same = true;
+      std::string list;
+      for (const auto& [what, cycles] : runs) {
+        same = same && cycles == runs.front().second;
+        list += std::string(list.empty() ? "" : ", ") + what + " " + std::to_string(cycles);
+      }
+      tally.record(same, name + ", one count for every failing part: " + list);
     }
     {
       // a failed check takes the same time for any failing value
