@@ -36,7 +36,7 @@ enum Opcode : uint8_t {
   OpVerify    = 0x06,
   OpPointMul  = 0x07,
   OpX25519    = 0x08,
-  // long-integer programs (section 12), in a build with the first stage
+  // long-integer programs (section 12)
   OpModexpPub = 0x09,
   OpModexp    = 0x0A,
 };
@@ -204,9 +204,9 @@ class Model {
   // RN_DRAW from entropy_used onwards, advancing it
   Bn draw_scalar(const Curve& curve);
 
-  // A build with the first long-integer stage (section 12). Off by default,
-  // as the present build refuses its opcodes with BAD_OPCODE.
-  bool long_path = false;
+  // Clear for a build without the first long-integer stage, which refuses
+  // opcodes 0x09 and 0x0A with BAD_OPCODE and reads VERSION 0x00010000.
+  bool long_path = true;
   // the memory's response to a burst [begin, end), for the long programs'
   // BUS_ERROR, which comes before their input checks
   std::function<int(uint64_t begin, uint64_t end, bool write)> bus_response;
