@@ -95,13 +95,15 @@ LZP_TEST(sw_header_matches, 903) {
   const std::pair<uint32_t, uint32_t> opcodes[] = {
       {LZP_OP_CURVE_LOAD, lzp::OpCurveLoad}, {LZP_OP_KEYGEN, lzp::OpKeygen}, {LZP_OP_VALIDATE, lzp::OpValidate},
       {LZP_OP_ECDH, lzp::OpEcdh},            {LZP_OP_SIGN, lzp::OpSign},     {LZP_OP_VERIFY, lzp::OpVerify},
-      {LZP_OP_POINT_MUL, lzp::OpPointMul},   {LZP_OP_X25519, lzp::OpX25519}};
+      {LZP_OP_POINT_MUL, lzp::OpPointMul},   {LZP_OP_X25519, lzp::OpX25519}, {LZP_OP_MODEXP_PUB, lzp::OpModexpPub},
+      {LZP_OP_MODEXP, lzp::OpModexp}};
   for (const auto& opcode : opcodes) same("opcode", opcode.first, opcode.second);
   const uint32_t statuses[] = {LZP_ST_OK,          LZP_ST_VERIFY_FAIL,  LZP_ST_DESC_ERROR,    LZP_ST_BUS_ERROR,
                                LZP_ST_BAD_OPCODE,  LZP_ST_BAD_CURVE,    LZP_ST_KEY_ERROR,     LZP_ST_POINT_INVALID,
                                LZP_ST_POINT_INFINITY, LZP_ST_FAULT,     LZP_ST_CURVE_ERROR,   LZP_ST_ENTROPY_ERROR,
-                               LZP_ST_ABORTED,     LZP_ST_KEY_ZEROIZED, LZP_ST_SCALAR_RANGE};
-  for (uint32_t code = 0; code < 15; ++code) same(lzp::status_name(code), statuses[code], code);
+                               LZP_ST_ABORTED,     LZP_ST_KEY_ZEROIZED, LZP_ST_SCALAR_RANGE, LZP_ST_OPERAND_INVALID,
+                               LZP_ST_LENGTH_ERROR};
+  for (uint32_t code = 0; code < 17; ++code) same(lzp::status_name(code), statuses[code], code);
 
   uint8_t record[16] = {0x34, 0x12, 0x07, 0x80, 0x78, 0x56, 0x34, 0x12};
   auto decoded = lzp::CompletionRecord::decode(record);

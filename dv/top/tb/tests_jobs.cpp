@@ -318,8 +318,9 @@ LZP_TEST(desc_bad_fields, 207) {
   uint64_t scalar = place_scalar(bench, curve, random_scalar(bench, curve.n), false, 0);
   uint64_t out = bench.alloc(64);
 
-  // unknown opcodes, entries that are empty or out of range, the wrong field type
-  for (uint8_t opcode : {0x00, 0x09, 0x80, 0xFF}) {
+  // unknown and reserved opcodes, long-integer opcodes with zero lengths,
+  // entries that are empty or out of range, the wrong field type
+  for (uint8_t opcode : {0x00, 0x09, 0x0A, 0x0B, 0x0E, 0x80, 0xFF}) {
     lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
     desc.opcode = opcode;
     bench.run(0, desc);

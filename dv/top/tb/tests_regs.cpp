@@ -151,7 +151,7 @@ LZP_TEST(reg_first_cycle_access, 102) {
 
   // a second register read at once, then the scrub completes
   bench.reset(5);
-  bench.expect_read(reg::Version, 0x00010000, "VERSION right after reset");
+  bench.expect_read(reg::Version, lzp::VersionLongValue, "VERSION right after reset");
   bench.wait_scrub_done();
 }
 

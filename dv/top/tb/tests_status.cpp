@@ -21,7 +21,7 @@ void expect_refused(Bench& bench, int ring, const lzp::Descriptor& desc, int sta
 
 }  // namespace
 
-// BAD_OPCODE, BAD_CURVE and a CURVE_LOAD without permission execute nothing,
+// BAD_OPCODE, LENGTH_ERROR, BAD_CURVE and a CURVE_LOAD without permission execute nothing,
 // so their records carry a cycle count of 0, between jobs that do run.
 LZP_TEST(status_refused_cycles, 210) {
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
@@ -37,11 +37,18 @@ LZP_TEST(status_refused_cycles, 210) {
   uint64_t scalar = place_scalar(bench, curve, random_scalar(bench, curve.n), false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
 
-  // opcodes outside 0x01 to 0x08
-  for (int opcode : {0x00, 0x09, 0xFF}) {
+  // opcodes outside 0x01 to 0x0A
+  for (int opcode : {0x00, 0x0B, 0x0E, 0xFF}) {
     lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
     desc.opcode = static_cast<uint8_t>(opcode);
     expect_refused(bench, 0, desc, lzp::StBadOpcode, "opcode " + std::to_string(opcode));
+  }
+
+  // long-integer opcodes with the zero lengths of an elliptic-curve descriptor
+  for (int opcode : {lzp::OpModexpPub, lzp::OpModexp}) {
+    lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
+    desc.opcode = static_cast<uint8_t>(opcode);
+    expect_refused(bench, 0, desc, lzp::StLengthError, "opcode " + std::to_string(opcode) + " with zero lengths");
   }
 
   // entry out of range, empty, or of the wrong field type

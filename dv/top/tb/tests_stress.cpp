@@ -12,6 +12,7 @@
 #include <unordered_set>
 
 #include "helpers.h"
+#include "model/modexp.h"
 #include "tests.h"
 
 namespace tb {
@@ -255,14 +256,16 @@ enum class Kind {
   Verify,
   Validate,
   BadOpcode,
+  BadLength,
   BadCurve,
   BadSlot,
   CurveLoad
 };
 
 const char* kind_name(Kind kind) {
-  static const char* names[] = {"POINT_MUL",  "POINT_MUL slot", "ECDH",       "KEYGEN",     "SIGN",      "VERIFY",
-                                "VALIDATE",   "bad opcode",     "bad curve",  "bad slot",   "CURVE_LOAD"};
+  static const char* names[] = {"POINT_MUL",  "POINT_MUL slot", "ECDH",      "KEYGEN",    "SIGN",
+                                "VERIFY",     "VALIDATE",       "bad opcode", "bad length", "bad curve",
+                                "bad slot",   "CURVE_LOAD"};
   return names[static_cast<int>(kind)];
 }
 
@@ -1107,6 +1110,27 @@ lzp::Point Stress::input_point(const lzp::Curve& curve, bool for_validate, bool 
   return subgroup_point(bench, curve);
 }
 
+// Lengths of a long-integer job just outside one limit, or anywhere. A pair
+// that happens to be valid gets exp_bits 0, because the stress places no
+// operands for a job that would run.
+void random_bad_lengths(Bench& bench, lzp::Descriptor& desc) {
+  int span = lzp::LongModBitsMax - lzp::LongModBitsMin + 1;
+  int mod_bits = lzp::LongModBitsMin + static_cast<int>(bench.random.below(span));
+  int exp_bits = 1 + static_cast<int>(bench.random.below(mod_bits));
+  switch (bench.random.below(5)) {
+    case 0: mod_bits = lzp::LongModBitsMin - 1; break;
+    case 1: mod_bits = lzp::LongModBitsMax + 1; break;
+    case 2: exp_bits = 0; break;
+    case 3: exp_bits = mod_bits + 1; break;
+    default:
+      mod_bits = static_cast<int>(bench.random.below(0x10000));
+      exp_bits = static_cast<int>(bench.random.below(0x10000));
+      break;
+  }
+  lzp::set_long_lengths(desc, mod_bits, exp_bits);
+  if (lzp::LongJob::from(desc).lengths_ok()) lzp::set_long_lengths(desc, mod_bits, 0);
+}
+
 Job Stress::make_job(RingState& ring) {
   Job job;
   lzp::Descriptor& desc = job.desc;
@@ -1124,7 +1148,8 @@ Job Stress::make_job(RingState& ring) {
               : pick < 56 ? Kind::Sign
               : pick < 63 ? Kind::Verify
               : pick < 70 ? Kind::Validate
-              : pick < 78 ? Kind::BadOpcode
+              : pick < 75 ? Kind::BadOpcode
+              : pick < 78 ? Kind::BadLength
               : pick < 86 ? Kind::BadCurve
               : pick < 94 ? Kind::BadSlot
                           : Kind::CurveLoad;
@@ -1138,9 +1163,23 @@ Job Stress::make_job(RingState& ring) {
   };
 
   switch (kind) {
-    case Kind::BadOpcode:
-      desc.opcode = bench.random.percent(20) ? 0x00 : static_cast<uint8_t>(0x09 + bench.random.below(0xF7));
+    case Kind::BadOpcode: {
+      desc.opcode = bench.random.percent(20) ? 0x00 : static_cast<uint8_t>(0x0B + bench.random.below(0xF5));
       desc.curve = static_cast<uint8_t>(entries[0]);
+      // lengths a long-integer job would take, which the opcode check comes before
+      if (bench.random.percent(50)) {
+        int span = lzp::LongModBitsMax - lzp::LongModBitsMin + 1;
+        int mod_bits = lzp::LongModBitsMin + static_cast<int>(bench.random.below(span));
+        lzp::set_long_lengths(desc, mod_bits, 1 + static_cast<int>(bench.random.below(mod_bits)));
+      }
+      return job;
+    }
+    case Kind::BadLength:
+      desc.opcode = bench.random.percent(50) ? lzp::OpModexpPub : lzp::OpModexp;
+      desc.curve = static_cast<uint8_t>(bench.random.below(256));
+      desc.key_slot = static_cast<uint8_t>(bench.random.below(256));
+      if (bench.random.percent(50)) desc.flags |= lzp::FlagPrime;
+      random_bad_lengths(bench, desc);
       return job;
     case Kind::CurveLoad:
       desc.opcode = lzp::OpCurveLoad;
@@ -1674,9 +1713,12 @@ void Stress::record_landed(size_t log_index) {
   check_job(job, record, write.accept_cycle);
 }
 
-// Checks 1 to 3 of the order of checks, which execute nothing.
+// Checks 1 to 3 of the order of checks, or 1 and 2 of the long-integer
+// order, which execute nothing.
 int Stress::admission(const Job& job) const {
   const lzp::Descriptor& desc = job.desc;
+  if (desc.opcode == lzp::OpModexpPub || desc.opcode == lzp::OpModexp)
+    return lzp::LongJob::from(desc).lengths_ok() ? -1 : lzp::StLengthError;
   if (desc.opcode == 0 || desc.opcode > lzp::OpX25519) return lzp::StBadOpcode;
   if (desc.opcode == lzp::OpCurveLoad) {
     if (desc.curve >= lzp::NumCurves) return lzp::StBadCurve;
@@ -1739,7 +1781,7 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
   if (refused >= 0) {
     if (status != refused)
       fail(what + ": " + lzp::status_name(status) + ", expected " + lzp::status_name(refused) +
-           " from the order of checks" + spec("5.5"));
+           " from the order of checks" + spec(refused == lzp::StLengthError ? "12.4" : "5.5"));
     if (record.cycles != 0)
       fail(what + ": refused job with cycle count " + std::to_string(record.cycles) + spec("5.2"));
     return;
