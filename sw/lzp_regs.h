@@ -182,7 +182,7 @@
 #define LZP_OP_POINT_MUL       0x07u
 #define LZP_OP_X25519          0x08u
 
-/* long-integer opcodes, not in the present build */
+/* long-integer opcodes */
 #define LZP_OP_MODEXP_PUB      0x09u
 #define LZP_OP_MODEXP          0x0Au
 
@@ -225,7 +225,7 @@
 #define LZP_ST_KEY_ZEROIZED    0x0Du
 #define LZP_ST_SCALAR_RANGE    0x0Eu
 
-/* long-integer status codes, not in the present build */
+/* long-integer status codes */
 #define LZP_ST_OPERAND_INVALID 0x0Fu
 #define LZP_ST_LENGTH_ERROR    0x10u
 
