@@ -3,10 +3,13 @@
 
 # Lanzhou-PKA
 
-Release 1.0.0
+Release 1.0.0 is tagged `v1.0.0`. This tree adds the first long-integer
+stage (MODEXP_PUB and MODEXP) to it, and its VERSION register reads
+0x00010100.
 
 Lanzhou-PKA is a dual-field elliptic-curve public-key engine written in
-SystemVerilog for one 384 MHz clock on the ASAP7 PDK. Host software places
+SystemVerilog for one 384 MHz clock on the ASAP7 PDK, with modular
+exponentiation for moduli of 256 to 4,096 bits on its prime multiplier. Host software places
 64-byte job descriptors in up to 16 rings in host memory and rings a
 doorbell. The engine picks a ring by weighted round-robin, fetches the
 descriptor over a 128-bit AXI4 manager port, runs one microcode program on
@@ -53,8 +56,12 @@ The register header for software is `sw/lzp_regs.h`.
   +--------------+  +----------------------+      v           |
      ^ secure key        | dispatch   +-----------+-----------+------------+
      | load port         +----------->| gf2mul  gfpmul  alu  inv  rand  curvetab
-                                      +------------------------------------+
-                                                               ^ entropy port
+                         |            +------------------------------------+
+                         | long          ^ long products   ^ entropy port
+                         v instructions  v
+                      +-------------------------+ long loads and stores
+                      | lzp_bn  512 x 256 bnmem |<----------> lzp_dma
+                      +-------------------------+
 ```
 
 ## 2. Features
@@ -97,11 +104,22 @@ Every line below is exercised by `make test` on the design as it stands.
   Montgomery multiplier for odd moduli up to 576 bits, 576-bit modular ALU,
   constant-time inverter (binary extended Euclid in 2m steps, prime
   divsteps), entropy unit with rejection sampling and blinding.
-- Long mode of the Montgomery multiplier, the first part of the long-integer
-  datapath: products of 4 to 64 words and plain products of up to 32 words,
-  with a 4,096-bit modulus buffer of two contexts (Lanzhou-PKA Architecture,
-  section Long Mode). It is exercised by its unit test only, because its port
-  is tied off at the top until the long-operand memory is built.
+- Long-integer programs for odd moduli of 256 to 4,096 bits, with operands
+  at any byte address in either byte order: MODEXP_PUB by the left-to-right
+  binary method with branches on the public exponent bits, and MODEXP by
+  fixed 4-bit windows with one instruction sequence for each length pair,
+  its exponent blinded by r*(m - 1) with a 64-bit random r when PRIME is set.
+  The engine checks the lengths and inputs in a fixed order, computes
+  -m^-1 mod 2^64 and R^2 mod m for every job, and scrubs bnmem, the modulus
+  buffer and the multiplier's accumulators at the end of every long job.
+- Long-integer unit `lzp_bn`: 512 words of 256 bits in two RAM banks with a
+  secret tag per word, long add, subtract, conditional subtract, compare,
+  copy, doubling and zero test, the exponent cursor with its window's table
+  address, and the feed of the Montgomery multiplier's long mode (products of 4 to 64 words, plain
+  products of up to 32 words, a 4,096-bit modulus buffer of two contexts,
+  two products interleaved on the one partial-product array). `lzp_dma`
+  moves operands of up to 512 bytes between memory and bnmem in bursts of up
+  to 33 beats.
 
 ## 3. Build and test
 
@@ -129,13 +147,14 @@ The make targets are listed in the table below.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the formatter's check of every RTL file against `lint/verible.flags` |
-| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over) and `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) |
+| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over), `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) and `test-top-long-int` (the long-integer cases but the six largest, and the two MODEXP equal-count pairs at 2 jobs, Lanzhou-PKA Top Testbench, section Long-Integer Cases) |
 | `make elab` | the synthesis tool's elaboration check (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of ring order and key isolation at 2 rings and 4 slots and at full size, and the equivalence proof of one planted bug (Lanzhou-PKA Formal Proofs) |
 | `make mutants-ci` | the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run |
-| `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long` and the default top-level cases under Verilator, and the testbench's cover points |
+| `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases under Verilator, and the testbench's cover points |
 | `make test-const-full` | every curve and secret-scalar program at 200 jobs (outside CI) |
-| `make test-top-long-int` | the top-level cases of the long-integer programs MODEXP_PUB and MODEXP, and their two equal-count pairs at 2 jobs (outside CI; the present build refuses the opcodes, so every case but `modexp_model_selfcheck` fails, Lanzhou-PKA Top Testbench, section Long-Integer Cases). `make test-const-long-int` runs the pairs at 200 jobs |
+| `make test-top-long-int-full` | every long-integer case, the six of `LONG_INT_SLOW` in `dv/top/top.mk` included (MODEXP_PUB at 3,072 and 4,096 bits, MODEXP at 2,048, 3,072 and 4,096 bits), and the two MODEXP pairs at 2 jobs (outside CI) |
+| `make test-const-long-int` | the two MODEXP equal-count pairs at 2,048 bits, with and without PRIME, at 200 jobs each (outside CI) |
 | `make test-const-p521` | the four P-521 pairs of `make test-const-full` alone, 200 jobs each in 8 processes (outside CI) |
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout of every unit at both corners, equivalence of each routed netlist and the figures of every unit (outside CI, Lanzhou-PKA Layout) |
