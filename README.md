@@ -230,22 +230,24 @@ listed failure does not fail CI. One case is listed there now
 
 | Item | Reason |
 |---|---|
-| The long-integer programs MODEXP_PUB and MODEXP run in the sequencer, but the long transfers of `lzp_dma` and the blinding word of `lzp_rand` are not built | the sequencer admits 0x09 and 0x0A and runs their microcode, which `make test-seq-modexp` checks with the transfers and the blinding word modelled in its testbench. In `lzp_top` a long job reaches DM_LLOAD, which `lzp_dma` does not carry out yet. The top-level case `desc_bad_fields` expects BAD_OPCODE for opcode 0x09 and gets LENGTH_ERROR, and is listed in `dv/top/known_issues.txt`. The stress cases draw random opcodes from 0x09 up and expect BAD_OPCODE for them. `stress_short_1` and `stress_short_2` passed on this change because none of their jobs drew 0x09 or 0x0A, and the other stress cases and the rest of `make test-top` were not run on it. VERSION still reads 0x00010000. The RSA and FFDH programs of the later stage are only sketched in Lanzhou-PKA Interface Specification, section Long-Integer Programs |
-| The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts of the real transfers have not been measured |
+| The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
 | `lzp_bn` drops the head of its queue when a flush arrives in the cycle in which that head starts | the head runs on, and a flush held into the next cycle puts it back, except for a product taken by the multiplier in that cycle. The sequencer holds the flush from the cycle after the stop and issues products and context loads only to an idle unit, which never meets that case (Lanzhou-PKA Architecture, section Stops and Scrub) |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
-| The equal-count rule for MODEXP is checked over 6 inputs at 512 bits for each PRIME setting, not over 200 | `make test-seq-modexp` also checks that a failed check takes the same time for two failing bases, and that MODEXP_PUB at 1,024 bits takes the same time for three bases and moduli |
+| The equal-count rule for MODEXP at 2,048 bits has run over 2 jobs for each PRIME setting, not over 200 (`make test-const-long-int` was not run) | a job takes about 1.4 million cycles, so the 400 jobs of the two pairs take about 26 CPU hours of simulation, which did not fit the time of this change. CI runs both pairs at 2 jobs. `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, the count class cases `modexp_count_rule` and `modexp_check_order` compare jobs of one class, and `modexp_ignored_fields` compares jobs that differ in ignored fields |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
-| The long-integer unit `lzp_bn` is built alone and is not instantiated in `lzp_top` | `make test-bn` checks its streams, cursor, scrub and transfer port against GMP and its product feed against a testbench model of the multiplier's long-mode port, not against the multiplier. `make lint` and `make elab` take it as a second top |
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
-| The long transfers of `lzp_dma` (DM_LLOAD and DM_LSTORE) are checked by the DMA unit test only | `make test-dma` runs them against a model of the bnmem transfer port. No sequencer program issues them yet, so no top-level case, coverage run, planted-bug row or layout includes them |
 | A long store reads its words twice | the tag check reads every word of the area through the transfer port before AW, a pass of ceil(L/32) reads. `lzp_bn` gives the tags of a span in one cycle at its span port, which `lzp_dma` has no port for |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
-| Short stores put the register bytes above the operand length on W without strobes | only the result bytes are strobed, as specified, but the other bytes of a little-endian store carry whatever the register holds there (a check of the long store cases found it when applied to short stores). Long stores send zero in every byte without a strobe |
-| The blinding-word write of `lzp_rand` (RN_LWORD) is checked at the unit only | `make test-rand` drives its bnmem port with a testbench model of the transfer port's ready, not with `lzp_bn`, and no program issues RN_LWORD yet. Its planted bug M41 (numbered M33 when it was run) was run alone with `python3 dv/mutants/mutate.py run --only M33` and killed; the table has not been run in full since it was added |
 | A full `.ci/run` takes 57 minutes on an idle 8-core machine, against the limit of 40 | the run of the release commit in a clean clone, with an empty HOME and nothing else running, took 3,420 s and passed (124,534 checks, 0 failed). A run of the tree before the split of `ring_index_wrap` and `cycles_prime_ops` had taken 31 minutes on such a machine; cases, seeds, constant-count pairs and checks have been added since, and the share of each target in the 57 minutes was not measured. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`. Running them once, under Verilator with coverage, is the change planned for this and is not made in this release |
+| The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
+| The testbench's status cover points stop at status 14 | OPERAND_INVALID and LENGTH_ERROR are checked by the cases but counted by no cover point, and no cover point counts the long opcodes |
+| The memory model answers a whole burst with one response | no case gives one bad beat among good ones in a long burst; `modexp_bus_error_33_beats` puts the error on the last beat |
+| A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
+| `lzp_bn` looks up the tags of a span by 155 reads of the 512-bit tag vector at variable indices | the synthesis tool attributes about 5 % of the top's gates to that function; a range mask would be smaller. Its span port is tied off at the top, so `lzp_dma` does not use it (see the row on long stores) |
+| The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
+| Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
 | The co-Z offset 2^L mod n is formed by L modular doublings in every job | about 1,000 cycles on P-521, an estimate from the count of doublings that was not measured alone; a curve-table constant would remove them |
@@ -260,7 +262,6 @@ listed failure does not fail CI. One case is listed there now
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time, `make test-seq-rtl`); no target needs the quotient look-ahead, so it is not built |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
-| The long mode of the Montgomery multiplier is not connected at the top | the long-operand memory that feeds it is not built, so no top-level case, coverage run, layout or whole-design synthesis includes it. Its unit test (`make test-gfpmul-long`) is the only check, and planted bugs M38 to M40 run against it |
 | The long mode roughly doubles the Montgomery multiplier | the unit grew from 109,908 to 220,595 cells (19,841 to 35,857 registers) in the synthesis estimate, and its slack at 384 MHz fell from 42 to 25 ps on a path of the short mode's final stage (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
