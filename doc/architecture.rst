@@ -674,13 +674,17 @@ of ``lzp_bn`` sit in the bits that the conditions in the table below test.
 ==============  ===============  =================  ================
 Condition       LRANGE           LCMP, LZERO        LBIT
 ==============  ===============  =================  ================
-CdZero          bit 0 set        a = 0 (LZERO)      cursor bit set
+CdZero          bit 0 set        a = 0              cursor bit set
 CdLess          bit k - 1 set    a < b (LCMP)
 CdEqual         no bit above k   a = b (LCMP)
 ==============  ===============  =================  ================
 
 CdPrime is true for MODEXP with PRIME set, CdModexp for MODEXP and CdWide
-above 2,048 bits. The first product sets the quiet window, and the result
+above 2,048 bits. Each input check ends in one branch on a combined
+condition, so that a refused job leaves at the same cycle whichever part of
+its check failed. CdRange is true when all three flags of LRANGE are set
+(m odd, its top bit set and no bit above it), and CdBase when LCMP gives
+a < b and, under CdPrime, a != 0. The first product sets the quiet window, and the result
 store (DM_LSTORE) closes it. A long job ends, like any job, with the
 register-file scrub, which runs beside the scrub of bnmem. The next job is
 accepted when both have ended.
@@ -770,8 +774,8 @@ method of the interface specification in place of steps 8 and 9.
 
 1. Admission with the opcode and length checks.
 2. Loads of b to B, m to M and e to E.
-3. Input checks with LRANGE, LCMP and LZERO, in the order of the interface
-   specification.
+3. Input checks with LRANGE and LCMP, in the order of the interface
+   specification, each ending in one branch (CdRange, CdBase, CdEqual).
 4. LMODLD of M into context 0, and ONE = 1.
 5. With PRIME set, the draw of r to RW, TMP = m - 1, EB = r*TMP by a plain
    product, TMP = e and EB = EB + TMP over n + 1 words. e is copied because
@@ -793,9 +797,10 @@ the table, 5(W - 1) for the windows and 1 for the conversion, plus one plain
 product with PRIME set, or two above 2,048 bits. MODEXP_PUB forms t + h + 6
 products for an exponent of bit length t with h set bits, and 8 for e = 0.
 
-The checks of step 3 are not the same in every program. MODEXP with PRIME set
-adds the LZERO of b, so the count of a job refused at checks 4 to 6 depends
-on the program and on PRIME as well as on the lengths.
+The checks of step 3 run the same instructions in every program, and the
+zero test of b under PRIME comes from the flags of the one LCMP. The count of
+a job refused at checks 4 to 6 can still depend on the program and on PRIME,
+which the interface specification allows.
 
 Secret Tags
 -----------
