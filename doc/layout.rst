@@ -70,7 +70,8 @@ rand          ``lzp_rand``        13,012      none
 inv           ``lzp_inv``         55,013      none
 gfpmul        ``lzp_gfpmul``      109,908     none
 gf2mul        ``lzp_gf2mul``      189,219     none
-top           ``lzp_top``         521,183     all 32 of the above
+bn            ``lzp_bn``          46,810      two ``fakeram7_256x256``
+top           ``lzp_top``         521,183     all 32 of the above but bn's
 ============  ==================  ==========  =====================================
 
 Constraints
@@ -155,6 +156,7 @@ rand        21,556   2,671     160.8      53.0      930.1      8.0       pass x 
 inv         65,163   7,823     275.1      64.5      1,225.2    8.7       pass x       4.1 m   81 s
 gfpmul      147,355  19,728    178.5      69.8      785.1      9.6       pass         8.1 m   187 s
 gf2mul      243,374  27,530    133.1      29.4      867.0      1.3       pass         39.0 m  1,281 s
+bn          62,619   13,554    164.9      69.1      582.5      9.3       pass x       8.6 m   193 s
 ==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
 
 Every unit passes at 2,604 ps. Layout adds 5,000 to 54,000 cells to each
@@ -168,6 +170,14 @@ and gf2mul were laid out one unit at a time by ``make pnr-unit-U``, gf2mul
 with ``PNR_CORES=4`` and the other four with ``PNR_CORES=2`` beside the
 top's layout. The first proof of gf2mul was stopped after 6 minutes to free
 its cores, and its second, with 2 threads, is the one in the table.
+
+The row of bn, the long-integer unit, was laid out by ``make pnr-unit-bn``
+with ``PNR_CORES=2`` on the RTL of the first long-integer stage, before the
+one-branch input checks of the sequencer and the scrub of the multiplier's
+long mode. The other eleven rows are those of release 1.0.0. Since then
+gfpmul has gained its long mode (218,640 cells after ``make synth-unit``,
+against 109,908), and dma, seq and rand their long-integer parts. These four
+units and the whole block have not been laid out again.
 
 Whole Block
 ===========
