@@ -46,8 +46,10 @@ COV_SIM        := verilator --coverage-line --coverage-user $(COV_HOOK) -MAKEFLA
 # so the list is complete whatever the order of the includes.
 coverage:
 	rm -rf $(COV_BUILD)
-	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' coverage-builds
-	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' coverage-runs
+	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' \
+	  LONG_INT_SLOW='$(LONG_INT_SLOW)' coverage-builds
+	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' \
+	  LONG_INT_SLOW='$(LONG_INT_SLOW)' coverage-runs
 	python3 dv/coverage/report.py --build $(COV_BUILD) --exclusions $(COV_EXCLUSIONS) \
 	  --rtl $(RTL_F) $(COV_NAMES)
 
@@ -82,7 +84,14 @@ $(COV_BUILDS): coverage-build-%:
 	@$(COV_MAKE) $* > $(COV_BUILD)/logs/$*.log 2>&1; echo $$? > $(COV_BUILD)/logs/$*.rc
 	@echo "coverage: $* exit code $$(cat $(COV_BUILD)/logs/$*.rc)"
 
+# This file runs alone under -f, so the slow list comes from the command line
+# of the coverage target, and a run without it would take the slow cases in.
 coverage-runs: $(COV_RUNS)
+ifeq ($(strip $(LONG_INT_SLOW)),)
+$(COV_RUNS): coverage-no-slow-list
+coverage-no-slow-list:
+	@echo "coverage: LONG_INT_SLOW is empty, so the slow long-integer cases would run with coverage"; exit 1
+endif
 
 # A part whose build failed fails without a run. A part takes its build as
 # done (-o), so that parts running side by side never build it again.
