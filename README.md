@@ -194,10 +194,10 @@ with a memory latency of 10 cycles.
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 70 ps to spare (synthesis estimate, 521,183 cells, 65,099 of them registers) | `make synth` |
-| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 11 of 11 units pass at full size, dma, seq, inv, gfpmul and gf2mul laid out one at a time after the last RTL change and the other six in an earlier run on the same RTL of theirs (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | missed after two attempts: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
-| Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`) | `make gate` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 52 ps to spare (synthesis estimate, 667,690 cells, 91,632 of them registers), run on the long-integer RTL before the one-branch input checks and the scrub of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
+| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, 11 of them on the RTL of release 1.0.0 and `lzp_bn` on the long-integer RTL. gfpmul, dma, seq and rand have changed since their layout and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
+| Layout, whole block at both corners | the same | missed after two attempts on the RTL of release 1.0.0, and not run on the long-integer RTL: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
+| Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 102 of 102 cover points reached and none excluded | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
@@ -219,6 +219,26 @@ The counts of every program at the ports are listed in the table below. VERIFY c
 The per-operation cycle counts of every program, measured by the sequencer
 test, are listed in Lanzhou-PKA Architecture, section Measured Figures, and
 the per-unit layout figures in Lanzhou-PKA Layout, section Results.
+
+The figures of the long-integer path are listed in the table below. The
+requirements set no cycle target for its programs, and the product period
+is the target of the long mode's plan. The job counts are those of one job
+of the named case, at the ports (record count in parentheses), printed by
+the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Long product period, back to back | at most C(s) = 2s * ceil(s/4) cycles for s >= 16, and at s = 8 with two contexts interleaved | s = 8 (two contexts): 31.81 cycles against 32. s = 16: 127.60 against 128. s = 32: 511.20 against 512. s = 64: 2,044.00 against 2,048 | `make test-gfpmul-long` |
+| Dependent long products | no target | C(s) plus 14.8, 17.8 and 25.7 cycles a product at s = 16, 32 and 64 | `make test-gfpmul-long` |
+| RSA-2048 public, e = 65537 | no target | 15,515 (15,481) | `make test-top-long-int` (`modexp_pub_2048`, first job) |
+| MODEXP 2,048 bits, 2,048-bit exponent | no target | @M2048@ | `make test-top-long-int` (`const_modexp_2048`) |
+| MODEXP 2,048 bits with PRIME | no target | @M2048P@ | `make test-top-long-int` (`const_modexp_2048_prime`) |
+| MODEXP 4,096 bits, 4,096-bit exponent | no target | @M4096@ | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
+| MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | @M4096P@ | `make test-top-long-int-full` (`modexp_4096`, second job) |
+| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 2 jobs in each PRIME setting. The 200-job run was not made (section 5) | `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
+| sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
+| Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,810 cells (7,910 registers) with 71 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
+| Layout of `lzp_bn` at both corners | as for every unit | passes: 62,619 cells, setup slack 164.9 ps (WC) and 582.5 ps (BC), hold slack 69.1 ps and 9.3 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
 
 ## 5. Known issues
 
