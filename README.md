@@ -237,7 +237,7 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | @M4096P@ | `make test-top-long-int-full` (`modexp_4096`, second job) |
 | Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 2 jobs in each PRIME setting. The 200-job run was not made (section 5) | `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
-| Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,810 cells (7,910 registers) with 71 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
+| Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,713 cells (7,910 registers) with 40 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes: 62,619 cells, setup slack 164.9 ps (WC) and 582.5 ps (BC), hold slack 69.1 ps and 9.3 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
 
 ## 5. Known issues
