@@ -231,14 +231,18 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | Long product period, back to back | at most C(s) = 2s * ceil(s/4) cycles for s >= 16, and at s = 8 with two contexts interleaved | s = 8 (two contexts): 31.81 cycles against 32. s = 16: 127.60 against 128. s = 32: 511.20 against 512. s = 64: 2,044.00 against 2,048 | `make test-gfpmul-long` |
 | Dependent long products | no target | C(s) plus 14.8, 17.8 and 25.7 cycles a product at s = 16, 32 and 64 | `make test-gfpmul-long` |
 | RSA-2048 public, e = 65537 | no target | 15,515 (15,481) | `make test-top-long-int` (`modexp_pub_2048`, first job) |
-| MODEXP 2,048 bits, 2,048-bit exponent | no target | @M2048@ | `make test-top-long-int` (`const_modexp_2048`) |
-| MODEXP 2,048 bits with PRIME | no target | @M2048P@ | `make test-top-long-int` (`const_modexp_2048_prime`) |
-| MODEXP 4,096 bits, 4,096-bit exponent | no target | @M4096@ | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
-| MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | @M4096P@ | `make test-top-long-int-full` (`modexp_4096`, second job) |
+| MODEXP 2,048 bits, 2,048-bit exponent | no target | 1,388,993 (1,388,959) | `make test-top-long-int` (`const_modexp_2048`) |
+| MODEXP 2,048 bits with PRIME | no target | 1,432,401 (1,432,367) | `make test-top-long-int` (`const_modexp_2048_prime`) |
+| MODEXP 4,096 bits, 4,096-bit exponent | no target | 10,702,419 (10,702,385) | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
+| MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
 | Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 2 jobs in each PRIME setting. The 200-job run was not made (section 5) | `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
 | Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,713 cells (7,910 registers) with 40 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes: 62,619 cells, setup slack 164.9 ps (WC) and 582.5 ps (BC), hold slack 69.1 ps and 9.3 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
+
+The six cases that CI leaves out (`LONG_INT_SLOW`) passed on this RTL, each
+run alone with `+verbose` by the binary of `make test-top-long-int-full`.
+That target was not run as one call.
 
 ## 5. Known issues
 
