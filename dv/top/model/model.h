@@ -204,8 +204,7 @@ class Model {
   // RN_DRAW from entropy_used onwards, advancing it
   Bn draw_scalar(const Curve& curve);
 
-  // Clear for a build without the first long-integer stage, which refuses
-  // opcodes 0x09 and 0x0A with BAD_OPCODE and reads VERSION 0x00010000.
+  // long-integer stage of the build, on in every case
   bool long_path = true;
   // the memory's response to a burst [begin, end), for the long programs'
   // BUS_ERROR, which comes before their input checks

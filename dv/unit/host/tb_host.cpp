@@ -476,7 +476,7 @@ static void test_reset_values(Bench &b) {
   b.scrub_done = false;
   b.steps(2);
   b.expect(b.read(RegId) == 0x4C5A504B, "ID");
-  b.expect(b.read(RegVersion) == 0x00010000, "VERSION");
+  b.expect(b.read(RegVersion) == 0x00010100, "VERSION");
   b.expect(b.read(RegCtrl) == 0, "CTRL reset");
   b.expect(b.read(RegStatus) == 0x1, "STATUS reset 0x%x", b.read(RegStatus));
   b.expect(b.read(RegIrqCause) == 0 && b.read(RegIrqErr) == 0, "IRQ reset");
