@@ -198,10 +198,10 @@ with a memory latency of 10 cycles.
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, 11 of them on the RTL of release 1.0.0 and `lzp_bn` on the long-integer RTL. gfpmul, dma, seq and rand have changed since their layout and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | missed after two attempts on the RTL of release 1.0.0, and not run on the long-integer RTL: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
-| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.3 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and the default top-level cases, 102 of 102 cover points reached and none excluded | `make coverage` (in `.ci/run`) |
+| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The report of that run marked the figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check; `make test-host` passes after the correction (30 of 30), and the coverage has not been run again since | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | 39 rows. M02 to M32: 28 of 30 killed in one full `.ci/run`, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). M02, M11 and M15 were then moved to their shifted lines and killed again, run on their own. M33 to M41, on the long path: 9 of 9 killed, run on their own and not yet in a full run | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="..."` with the rows named |
+| Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
 
 The counts of every program at the ports are listed in the table below. VERIFY counts depend on the bits of u1 and u2.
 
@@ -264,7 +264,7 @@ listed failure does not fail CI. One case is listed there now
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long store reads its words twice | the tag check reads every word of the area through the transfer port before AW, a pass of ceil(L/32) reads. `lzp_bn` gives the tags of a span in one cycle at its span port, which `lzp_dma` has no port for |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
-| A full `.ci/run` takes 57 minutes on an idle 8-core machine, against the limit of 40 | the run of the release commit in a clean clone, with an empty HOME and nothing else running, took 3,420 s and passed (124,534 checks, 0 failed). A run of the tree before the split of `ring_index_wrap` and `cycles_prime_ops` had taken 31 minutes on such a machine; cases, seeds, constant-count pairs and checks have been added since, and the share of each target in the 57 minutes was not measured. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`. Running them once, under Verilator with coverage, is the change planned for this and is not made in this release |
+| A full `.ci/run` takes 75 minutes, against the limit of 40 | the run of commit 91da540 in a clean clone with an empty HOME took 4,476 s on the 8-core machine, with two to four single long-integer cases running beside it, and failed only in `test-host` (VERSION, corrected since) and the coverage report that depends on it (1,394,343 checks passed). The release run took 3,420 s on an idle machine. The long-integer cases of CI add about 2,000 to 2,800 CPU seconds and their coverage runs about 1,000 more, an estimate from the cases' cycle counts. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`; running them once, under Verilator with coverage, is the change planned for this and is not made |
 | The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
 | The testbench's status cover points stop at status 14 | OPERAND_INVALID and LENGTH_ERROR are checked by the cases but counted by no cover point, and no cover point counts the long opcodes |
 | The memory model answers a whole burst with one response | no case gives one bad beat among good ones in a long burst; `modexp_bus_error_33_beats` puts the error on the last beat |
