@@ -198,7 +198,7 @@ with a memory latency of 10 cycles.
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, 11 of them on the RTL of release 1.0.0 and `lzp_bn` on the long-integer RTL. gfpmul, dma, seq and rand have changed since their layout and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | missed after two attempts on the RTL of release 1.0.0, and not run on the long-integer RTL: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
-| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The report of that run marked the figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check; `make test-host` passes after the correction (30 of 30), and the coverage has not been run again since | `make coverage` (in `.ci/run`) |
+| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The CI run of 91da540 marked these figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check. After the correction `make coverage` passed on its own with the same figures (`lzp_bn` 99.6 % of lines, `lzp_gfpmul_long` 95.7 %, `lzp_dma_bn` 100 %, `lzp_seq_rom_long` 93.3 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
 | Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
@@ -235,7 +235,7 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 2,048 bits with PRIME | no target | 1,432,401 (1,432,367) | `make test-top-long-int` (`const_modexp_2048_prime`) |
 | MODEXP 4,096 bits, 4,096-bit exponent | no target | 10,702,419 (10,702,385) | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
-| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 2 jobs in each PRIME setting. The 200-job run was not made (section 5) | `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
+| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 16 jobs in each PRIME setting (1,388,993 without PRIME and 1,432,401 with it, at the ports). The 200-job run was not made (section 5) | `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
 | Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,713 cells (7,910 registers) with 40 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes: 62,619 cells, setup slack 164.9 ps (WC) and 582.5 ps (BC), hold slack 69.1 ps and 9.3 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
@@ -257,7 +257,7 @@ listed failure does not fail CI. One case is listed there now
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
 | `lzp_bn` drops the head of its queue when a flush arrives in the cycle in which that head starts | the head runs on, and a flush held into the next cycle puts it back, except for a product taken by the multiplier in that cycle. The sequencer holds the flush from the cycle after the stop and issues products and context loads only to an idle unit, which never meets that case (Lanzhou-PKA Architecture, section Stops and Scrub) |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
-| The equal-count rule for MODEXP at 2,048 bits has run over 2 jobs for each PRIME setting, not over 200 (`make test-const-long-int` was not run) | a job takes about 1.4 million cycles, so the 400 jobs of the two pairs take about 26 CPU hours of simulation, which did not fit the time of this change. CI runs both pairs at 2 jobs. `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, the count class cases `modexp_count_rule` and `modexp_check_order` compare jobs of one class, and `modexp_ignored_fields` compares jobs that differ in ignored fields |
+| The equal-count rule for MODEXP at 2,048 bits has run over 16 jobs for each PRIME setting, not over 200 (`make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, one count in each pair) | a job takes about 1.4 million cycles, so the 400 jobs of the two pairs take about 26 CPU hours of simulation, which did not fit the time of this change. CI runs both pairs at 2 jobs. `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, the count class cases `modexp_count_rule` and `modexp_check_order` compare jobs of one class, and `modexp_ignored_fields` compares jobs that differ in ignored fields |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
