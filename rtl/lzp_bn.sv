@@ -11,7 +11,8 @@ module lzp_bn
   parameter type      lm_req_t  = lzp_lm_req_t,
   parameter type      lm_rsp_t  = lzp_lm_rsp_t,
   parameter type      dma_req_t = lzp_bn_dma_req_t,
-  parameter type      dma_rsp_t = lzp_bn_dma_rsp_t
+  parameter type      dma_rsp_t = lzp_bn_dma_rsp_t,
+  parameter type      span_t    = lzp_bn_span_req_t
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -42,9 +43,12 @@ module lzp_bn
   input  dma_req_t dma_req_i,
   output logic     dma_rsp_valid_o,
   output dma_rsp_t dma_rsp_o,
-  input  bn_addr_t dma_span_addr_i,
-  input  bn_len_t  dma_span_words_i,
-  output logic     dma_span_secret_o,
+
+  // tag lookup of a store's words
+  input  logic  span_valid_i,
+  input  span_t span_i,
+  output logic  span_rsp_valid_o,
+  output logic  span_secret_o,
 
   // a product operand found its bank taken
   output logic error_o
@@ -244,10 +248,19 @@ module lzp_bn
     end
   end
 
-  assign dma_rsp_valid_o   = dma_read_q;
-  assign dma_rsp_o.data    = rd_data[dma_bank_q];
-  assign dma_rsp_o.secret  = rd_secret[dma_bank_q];
-  assign dma_span_secret_o = span_secret(secret, dma_span_addr_i, dma_span_words_i);
+  assign dma_rsp_valid_o  = dma_read_q;
+  assign dma_rsp_o.data   = rd_data[dma_bank_q];
+  assign dma_rsp_o.secret = rd_secret[dma_bank_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_rsp_valid_o <= 1'b0;
+      span_secret_o    <= 1'b0;
+    end else begin
+      span_rsp_valid_o <= span_valid_i;
+      span_secret_o    <= span_secret(secret, span_i.addr, span_i.words);
+    end
+  end
 
   // ===========================================================================
   // Streams

@@ -57,7 +57,13 @@ module lzp_dma
   input  logic            bn_ready_i,
   output lzp_bn_dma_req_t bn_req_o,
   input  logic            bn_rsp_valid_i,
-  input  lzp_bn_dma_rsp_t bn_rsp_i
+  input  lzp_bn_dma_rsp_t bn_rsp_i,
+
+  // tag lookup of a long store's words
+  output logic             span_valid_o,
+  output lzp_bn_span_req_t span_o,
+  input  logic             span_rsp_valid_i,
+  input  logic             span_secret_i
 );
 
   // ===========================================================================
@@ -475,6 +481,12 @@ module lzp_dma
   // ===========================================================================
 
   assign job_idle_o = order_empty && load_empty && store_idle && !long_store_busy;
+
+  // tag lookup, not yet used by the long store
+  logic unused_span;
+  assign span_valid_o = 1'b0;
+  assign span_o       = '0;
+  assign unused_span  = span_rsp_valid_i ^ span_secret_i;
 
   always_comb begin
     ring_busy_o = fetch_rings | cpl_rings;

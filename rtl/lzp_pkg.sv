@@ -20,6 +20,7 @@ package lzp_pkg;
     int unsigned AxiAddrWidth;
     int unsigned AxiIdWidth;
     int unsigned MaxReadsInFlight;
+    int unsigned MaxWritesInFlight;
     int unsigned ScalarWidth;
     int unsigned BnWords;
     int unsigned BnWordWidth;
@@ -41,6 +42,7 @@ package lzp_pkg;
       AxiAddrWidth: 64,
       AxiIdWidth: 4,
       MaxReadsInFlight: 8,
+      MaxWritesInFlight: 4,
       ScalarWidth: 640,
       BnWords: 512,
       BnWordWidth: 256,
@@ -529,6 +531,12 @@ package lzp_pkg;
     logic     secret;
     bn_word_t data;
   } lzp_bn_dma_rsp_t;
+
+  // tag lookup of a word span, answered by a response valid
+  typedef struct packed {
+    bn_addr_t addr;
+    bn_len_t  words;
+  } lzp_bn_span_req_t;
 
   // ===========================================================================
   // AXI4 manager (128-bit data, 64-bit address)

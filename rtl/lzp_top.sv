@@ -43,114 +43,118 @@ module lzp_top
   // ===========================================================================
 
   // host and DMA client ports
-  logic                                fetch_valid;
-  logic                                fetch_ready;
-  lzp_fetch_req_t                      fetch_req;
-  logic                                fetch_rsp_valid;
-  lzp_fetch_rsp_t                      fetch_rsp;
-  logic                                cplw_valid;
-  logic                                cplw_ready;
-  lzp_cplw_req_t                       cplw_req;
-  logic                                cplw_rsp_valid;
-  lzp_cplw_rsp_t                       cplw_rsp;
-  logic            [ Cfg.NumRings-1:0] ring_busy;
+  logic                                 fetch_valid;
+  logic                                 fetch_ready;
+  lzp_fetch_req_t                       fetch_req;
+  logic                                 fetch_rsp_valid;
+  lzp_fetch_rsp_t                       fetch_rsp;
+  logic                                 cplw_valid;
+  logic                                 cplw_ready;
+  lzp_cplw_req_t                        cplw_req;
+  logic                                 cplw_rsp_valid;
+  lzp_cplw_rsp_t                        cplw_rsp;
+  logic             [ Cfg.NumRings-1:0] ring_busy;
 
   // host and sequencer
-  logic                                job_valid;
-  logic                                job_ready;
-  lzp_job_t                            job_next;
-  logic                                done_valid;
-  logic                                done_ready;
-  lzp_done_t                           done;
-  logic                                quiet;
-  logic                                engine_idle;
-  logic            [ Cfg.NumRings-1:0] kill;
-  logic            [ Cfg.NumRings-1:0] curve_perm;
-  logic            [             31:0] ent_timeout;
+  logic                                 job_valid;
+  logic                                 job_ready;
+  lzp_job_t                             job_next;
+  logic                                 done_valid;
+  logic                                 done_ready;
+  lzp_done_t                            done;
+  logic                                 quiet;
+  logic                                 engine_idle;
+  logic             [ Cfg.NumRings-1:0] kill;
+  logic             [ Cfg.NumRings-1:0] curve_perm;
+  logic             [             31:0] ent_timeout;
 
   // host and keystore
-  logic                                hkey_valid;
-  logic                                hkey_ready;
-  slot_t                               hkey_slot;
-  ring_t                               hkey_ring;
-  operand_t                            hkey_data;
-  logic                                hkey_done;
-  logic                                hkey_ok;
-  logic                                zero_valid;
-  slot_t                               zero_slot;
-  logic            [ Cfg.NumRings-1:0] ring_reset;
-  logic            [ Cfg.NumSlots-1:0] slot_valid;
-  logic            [ Cfg.NumSlots-1:0] slot_scrub;
-  ring_t                               slot_owner       [Cfg.NumSlots];
-  logic                                scrub_done;
-  logic            [Cfg.NumCurves-1:0] curve_valid;
+  logic                                 hkey_valid;
+  logic                                 hkey_ready;
+  slot_t                                hkey_slot;
+  ring_t                                hkey_ring;
+  operand_t                             hkey_data;
+  logic                                 hkey_done;
+  logic                                 hkey_ok;
+  logic                                 zero_valid;
+  slot_t                                zero_slot;
+  logic             [ Cfg.NumRings-1:0] ring_reset;
+  logic             [ Cfg.NumSlots-1:0] slot_valid;
+  logic             [ Cfg.NumSlots-1:0] slot_scrub;
+  ring_t                                slot_owner        [Cfg.NumSlots];
+  logic                                 scrub_done;
+  logic             [Cfg.NumCurves-1:0] curve_valid;
 
   // running job
-  logic                                job_active;
-  lzp_job_t                            job;
-  logic                                job_load;
-  logic                                load_open;
-  lzp_curve_t                          curve;
-  logic                                slot_lost;
-  logic                                fault_zero;
-  logic                                withdraw;
+  logic                                 job_active;
+  lzp_job_t                             job;
+  logic                                 job_load;
+  logic                                 load_open;
+  lzp_curve_t                           curve;
+  logic                                 slot_lost;
+  logic                                 fault_zero;
+  logic                                 withdraw;
 
   // register file
-  reg_addr_t                           rf_rd0_addr;
-  reg_addr_t                           rf_rd1_addr;
-  operand_t                            rf_rd0_data;
-  operand_t                            rf_rd1_data;
-  logic                                rf_rd0_secret;
-  logic                                rf_rd1_secret;
-  logic                                rf_wr_en;
-  reg_addr_t                           rf_wr_addr;
-  operand_t                            rf_wr_data;
-  logic                                rf_wr_secret;
-  logic                                rf_scrub;
-  logic                                rf_scrub_busy;
+  reg_addr_t                            rf_rd0_addr;
+  reg_addr_t                            rf_rd1_addr;
+  operand_t                             rf_rd0_data;
+  operand_t                             rf_rd1_data;
+  logic                                 rf_rd0_secret;
+  logic                                 rf_rd1_secret;
+  logic                                 rf_wr_en;
+  reg_addr_t                            rf_wr_addr;
+  operand_t                             rf_wr_data;
+  logic                                 rf_wr_secret;
+  logic                                 rf_scrub;
+  logic                                 rf_scrub_busy;
 
   // dispatch
-  lzp_dp_req_t                         dp_req;
-  logic            [     NumUnits-1:0] dp_valid;
-  logic            [     NumUnits-1:0] dp_ready;
-  logic            [     NumUnits-1:0] dp_rsp_valid;
-  logic            [     NumUnits-1:0] dp_rsp_ready;
-  lzp_dp_rsp_t                         dp_rsp           [    NumUnits];
+  lzp_dp_req_t                          dp_req;
+  logic             [     NumUnits-1:0] dp_valid;
+  logic             [     NumUnits-1:0] dp_ready;
+  logic             [     NumUnits-1:0] dp_rsp_valid;
+  logic             [     NumUnits-1:0] dp_rsp_ready;
+  lzp_dp_rsp_t                          dp_rsp            [    NumUnits];
 
   // long-integer unit
-  logic                                bn_req_valid;
-  logic                                bn_req_ready;
-  lzp_bn_req_t                         bn_req;
-  logic                                bn_rsp_valid;
-  lzp_bn_rsp_t                         bn_rsp;
-  logic                                bn_idle;
-  logic                                bn_flush;
-  logic                                bn_scrub;
-  logic                                bn_scrub_busy;
-  logic                                long_scrub_busy;
-  logic                                bn_error;
-  logic                                dma_bn_valid;
-  logic                                dma_bn_ready;
-  lzp_bn_dma_req_t                     dma_bn_req;
-  logic                                rand_bn_valid;
-  logic                                rand_bn_ready;
-  lzp_bn_dma_req_t                     rand_bn_req;
-  logic                                bn_dma_rsp_valid;
-  lzp_bn_dma_rsp_t                     bn_dma_rsp;
+  logic                                 bn_req_valid;
+  logic                                 bn_req_ready;
+  lzp_bn_req_t                          bn_req;
+  logic                                 bn_rsp_valid;
+  lzp_bn_rsp_t                          bn_rsp;
+  logic                                 bn_idle;
+  logic                                 bn_flush;
+  logic                                 bn_scrub;
+  logic                                 bn_scrub_busy;
+  logic                                 long_scrub_busy;
+  logic                                 bn_error;
+  logic                                 dma_bn_valid;
+  logic                                 dma_bn_ready;
+  lzp_bn_dma_req_t                      dma_bn_req;
+  logic                                 rand_bn_valid;
+  logic                                 rand_bn_ready;
+  lzp_bn_dma_req_t                      rand_bn_req;
+  logic                                 bn_dma_rsp_valid;
+  lzp_bn_dma_rsp_t                      bn_dma_rsp;
+  logic                                 bn_span_valid;
+  lzp_bn_span_req_t                     bn_span;
+  logic                                 bn_span_rsp_valid;
+  logic                                 bn_span_secret;
 
   // unit side signals
-  logic            [ LatencyWidth-1:0] lat_g2_mul;
-  logic            [ LatencyWidth-1:0] lat_g2_sqr;
-  logic            [ LatencyWidth-1:0] lat_gp_p;
-  logic            [ LatencyWidth-1:0] lat_gp_n;
-  logic                                scalar_valid;
-  lzp_scalar_rsp_t                     scalar;
-  logic                                entropy_timeout;
-  logic                                draw_stop;
-  logic                                draw_cancel;
-  logic                                dma_idle;
-  logic                                bus_error;
-  logic                                store_refused;
+  logic             [ LatencyWidth-1:0] lat_g2_mul;
+  logic             [ LatencyWidth-1:0] lat_g2_sqr;
+  logic             [ LatencyWidth-1:0] lat_gp_p;
+  logic             [ LatencyWidth-1:0] lat_gp_n;
+  logic                                 scalar_valid;
+  lzp_scalar_rsp_t                      scalar;
+  logic                                 entropy_timeout;
+  logic                                 draw_stop;
+  logic                                 draw_cancel;
+  logic                                 dma_idle;
+  logic                                 bus_error;
+  logic                                 store_refused;
 
   // The ALU takes a request in every cycle.
   assign dp_ready[int'(U_ALU)] = 1'b1;
@@ -256,7 +260,11 @@ module lzp_top
     .bn_ready_i       (dma_bn_ready),
     .bn_req_o         (dma_bn_req),
     .bn_rsp_valid_i   (bn_dma_rsp_valid),
-    .bn_rsp_i         (bn_dma_rsp)
+    .bn_rsp_i         (bn_dma_rsp),
+    .span_valid_o     (bn_span_valid),
+    .span_o           (bn_span),
+    .span_rsp_valid_i (bn_span_rsp_valid),
+    .span_secret_i    (bn_span_secret)
   );
 
   // ===========================================================================
@@ -382,7 +390,6 @@ module lzp_top
   logic            bn_dma_valid;
   logic            bn_dma_ready;
   lzp_bn_dma_req_t bn_dma_req;
-  logic            unused_span;
 
   // The programs never draw the blinding word during a transfer, so the two
   // writers of bnmem share its transfer port without arbitration.
@@ -394,31 +401,32 @@ module lzp_top
   lzp_bn #(
     .Cfg(Cfg)
   ) u_bn (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_i      (bn_req_valid),
-    .req_ready_o      (bn_req_ready),
-    .req_i            (bn_req),
-    .rsp_valid_o      (bn_rsp_valid),
-    .rsp_o            (bn_rsp),
-    .idle_o           (bn_idle),
-    .flush_i          (bn_flush),
-    .scrub_i          (bn_scrub),
-    .scrub_busy_o     (bn_scrub_busy),
-    .lm_valid_o       (long_valid),
-    .lm_ready_i       (long_ready),
-    .lm_req_o         (long_req),
-    .lm_rsp_valid_i   (long_rsp_valid),
-    .lm_rsp_i         (long_rsp),
-    .dma_valid_i      (bn_dma_valid),
-    .dma_ready_o      (bn_dma_ready),
-    .dma_req_i        (bn_dma_req),
-    .dma_rsp_valid_o  (bn_dma_rsp_valid),
-    .dma_rsp_o        (bn_dma_rsp),
-    .dma_span_addr_i  ('0),
-    .dma_span_words_i ('0),
-    .dma_span_secret_o(unused_span),
-    .error_o          (bn_error)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_valid_i     (bn_req_valid),
+    .req_ready_o     (bn_req_ready),
+    .req_i           (bn_req),
+    .rsp_valid_o     (bn_rsp_valid),
+    .rsp_o           (bn_rsp),
+    .idle_o          (bn_idle),
+    .flush_i         (bn_flush),
+    .scrub_i         (bn_scrub),
+    .scrub_busy_o    (bn_scrub_busy),
+    .lm_valid_o      (long_valid),
+    .lm_ready_i      (long_ready),
+    .lm_req_o        (long_req),
+    .lm_rsp_valid_i  (long_rsp_valid),
+    .lm_rsp_i        (long_rsp),
+    .dma_valid_i     (bn_dma_valid),
+    .dma_ready_o     (bn_dma_ready),
+    .dma_req_i       (bn_dma_req),
+    .dma_rsp_valid_o (bn_dma_rsp_valid),
+    .dma_rsp_o       (bn_dma_rsp),
+    .span_valid_i    (bn_span_valid),
+    .span_i          (bn_span),
+    .span_rsp_valid_o(bn_span_rsp_valid),
+    .span_secret_o   (bn_span_secret),
+    .error_o         (bn_error)
   );
 
   lzp_gfpmul #(

@@ -245,6 +245,7 @@ class Bench {
   void reset() {
     top_->req_valid_i = 0;
     top_->dma_valid_i = 0;
+    top_->span_valid_i = 0;
     top_->flush_i = 0;
     top_->scrub_i = 0;
     top_->lm_ready_i = 1;
@@ -338,11 +339,23 @@ class Bench {
     return get(top_->peek_data_o);
   }
 
+  // one lookup, answered by the response valid within four cycles
   bool span_secret(int addr, int words) {
-    top_->dma_span_addr_i = addr;
-    top_->dma_span_words_i = words;
-    top_->eval();
-    return top_->dma_span_secret_o;
+    top_->span_valid_i = 1;
+    top_->span_addr_i = addr;
+    top_->span_words_i = words;
+    step();
+    top_->span_valid_i = 0;
+    for (int wait = 0; wait < 4; wait++) {
+      top_->eval();
+      if (top_->span_rsp_valid_o) {
+        const bool secret = top_->span_secret_o;
+        step();
+        return secret;
+      }
+      step();
+    }
+    return true;
   }
 
   // ---------------------------------------------------------------------------

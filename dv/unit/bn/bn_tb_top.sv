@@ -62,9 +62,11 @@ module bn_tb_top
   output logic     dma_rsp_valid_o,
   output logic     dma_rsp_secret_o,
   output bn_word_t dma_rsp_data_o,
-  input  bn_addr_t dma_span_addr_i,
-  input  bn_len_t  dma_span_words_i,
-  output logic     dma_span_secret_o,
+  input  logic     span_valid_i,
+  input  bn_addr_t span_addr_i,
+  input  bn_len_t  span_words_i,
+  output logic     span_rsp_valid_o,
+  output logic     span_secret_o,
 
   output logic error_o,
 
@@ -154,9 +156,10 @@ module bn_tb_top
     .dma_req_i        (dma_req),
     .dma_rsp_valid_o  (dma_rsp_valid_o),
     .dma_rsp_o        (dma_rsp),
-    .dma_span_addr_i  (dma_span_addr_i),
-    .dma_span_words_i (dma_span_words_i),
-    .dma_span_secret_o(dma_span_secret_o),
+    .span_valid_i     (span_valid_i),
+    .span_i           ('{addr: span_addr_i, words: span_words_i}),
+    .span_rsp_valid_o (span_rsp_valid_o),
+    .span_secret_o    (span_secret_o),
     .error_o          (error_o)
   );
 

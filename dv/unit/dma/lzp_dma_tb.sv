@@ -247,7 +247,11 @@ module lzp_dma_tb
     .bn_ready_i        (bn_ready_i),
     .bn_req_o          (bn_req),
     .bn_rsp_valid_i    (bn_rsp_valid_i),
-    .bn_rsp_i          (bn_rsp)
+    .bn_rsp_i          (bn_rsp),
+    .span_valid_o      (),
+    .span_o            (),
+    .span_rsp_valid_i  (1'b0),
+    .span_secret_i     (1'b0)
   );
 
 endmodule

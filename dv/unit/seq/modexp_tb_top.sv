@@ -242,9 +242,10 @@ module modexp_tb_top
     .dma_req_i        (bn_dma_req),
     .dma_rsp_valid_o  (bn_dma_rsp_valid_o),
     .dma_rsp_o        (bn_dma_rsp),
-    .dma_span_addr_i  ('0),
-    .dma_span_words_i ('0),
-    .dma_span_secret_o(),
+    .span_valid_i     (1'b0),
+    .span_i           ('0),
+    .span_rsp_valid_o (),
+    .span_secret_o    (),
     .error_o          (bn_error)
   );
 
