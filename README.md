@@ -3,9 +3,15 @@
 
 # Lanzhou-PKA
 
-Release 1.0.0 is tagged `v1.0.0`. This tree adds the first long-integer
-stage (MODEXP_PUB and MODEXP) to it, and its VERSION register reads
-0x00010100.
+The releases of the block are listed in the table below. The delivered
+repository carries branch `main` only and no tags, so a release is named by
+its commit. This tree adds the first long-integer stage (MODEXP_PUB and
+MODEXP) to release 1.0.0.
+
+| Version | VERSION register | Commit |
+|---|---|---|
+| 1.0.0 | 0x00010000 | `dc5c354` |
+| first long-integer stage, not released | 0x00010100 | this tree |
 
 Lanzhou-PKA is a dual-field elliptic-curve public-key engine written in
 SystemVerilog for one 384 MHz clock on the ASAP7 PDK, with modular
