@@ -374,7 +374,6 @@ module lzp_dma
     .store_ready_o    (store_ready),
     .store_i          (req_cmd),
     .store_data_i     (req_i.a),
-    .store_ring_i     (job_i.ring),
     .store_posted_o   (store_posted),
     .store_error_o    (store_error),
     .store_idle_o     (store_idle),

@@ -30,7 +30,6 @@ module lzp_dma_write
   output logic     store_ready_o,
   input  dma_cmd_t store_i,
   input  operand_t store_data_i,
-  input  ring_t    store_ring_i,
   output logic     store_posted_o,
   output logic     store_error_o,
   output logic     store_idle_o,
@@ -69,7 +68,6 @@ module lzp_dma_write
   logic     store_cmd_valid_q;
   dma_cmd_t store_cmd_q;
   operand_t store_data_q;
-  ring_t    store_ring_q;
   logic     take_store;
 
   assign store_ready_o = !store_cmd_valid_q;
@@ -92,7 +90,6 @@ module lzp_dma_write
     if (store_valid_i) begin
       store_cmd_q  <= store_i;
       store_data_q <= store_i.big ? swap_bytes(store_data_i, store_i.len) : store_data_i;
-      store_ring_q <= store_ring_i;
     end
   end
 
@@ -134,7 +131,7 @@ module lzp_dma_write
   logic                         is_long_q;
   logic                         take_long;
   dma_cmd_t                     job_cmd;
-  ring_t                        ring_q;
+  ring_t                        cpl_ring_q;
   logic       [BufferWidth-1:0] data_q;
   logic       [BufferBytes-1:0] strb_q;
   dma_addr_t                    addr_q;
@@ -196,7 +193,7 @@ module lzp_dma_write
       busy_q      <= 1'b0;
       is_cpl_q    <= 1'b0;
       is_long_q   <= 1'b0;
-      ring_q      <= '0;
+      cpl_ring_q  <= '0;
       addr_q      <= '0;
       beats_q     <= '0;
       first_q     <= '0;
@@ -209,7 +206,9 @@ module lzp_dma_write
       busy_q <= 1'b1;
       is_cpl_q <= take_cpl;
       is_long_q <= take_long;
-      ring_q <= take_cpl ? cpl_cmd_q.ring : store_ring_q;
+      if (take_cpl) begin
+        cpl_ring_q <= cpl_cmd_q.ring;
+      end
       addr_q <= take_cpl ? beat_base(
           cpl_cmd_q.addr[AxiAddrWidth-1:OffsetWidth]
       ) : beat_base(
@@ -348,7 +347,7 @@ module lzp_dma_write
       store_b_q <= store_b_q + StoreBWidth'(store_aw_fire) - StoreBWidth'(store_b_fire);
       if (cpl_aw_fire) begin
         cpl_open_q      <= 1'b1;
-        cpl_open_ring_q <= ring_q;
+        cpl_open_ring_q <= cpl_ring_q;
       end
       if (cpl_b_fire) begin
         cpl_open_q <= 1'b0;
@@ -362,7 +361,7 @@ module lzp_dma_write
       cpl_rings_o[cpl_cmd_q.ring] = 1'b1;
     end
     if (busy_q && is_cpl_q) begin
-      cpl_rings_o[ring_q] = 1'b1;
+      cpl_rings_o[cpl_ring_q] = 1'b1;
     end
     if (cpl_open_q) begin
       cpl_rings_o[cpl_open_ring_q] = 1'b1;
