@@ -395,37 +395,42 @@ module lzp_dma
 
   lzp_dma_bn #(
     .bn_req_t(lzp_bn_dma_req_t),
-    .bn_rsp_t(lzp_bn_dma_rsp_t)
+    .bn_rsp_t(lzp_bn_dma_rsp_t),
+    .span_t  (lzp_bn_span_req_t)
   ) u_bn (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .load_valid_i   (long_head),
-    .load_i         (long_cmd),
-    .beat_ready_o   (long_ready),
-    .beat_take_i    (long_take),
-    .beat_i         (long_beat),
-    .load_done_o    (long_done),
-    .load_retire_i  (long_retire),
-    .loads_idle_i   (load_empty),
-    .store_valid_i  (accept_long_store),
-    .store_i        (req_cmd),
-    .store_busy_o   (long_store_busy),
-    .store_refused_o(long_refused),
-    .store_done_o   (long_store_done),
-    .store_error_o  (long_store_error),
-    .store_taken_i  (rsp_fire && order_head.kind == KindLongStore),
-    .write_valid_o  (long_write_valid),
-    .write_take_i   (long_write_take),
-    .write_o        (long_write),
-    .wbeat_valid_o  (long_wbeat_valid),
-    .wbeat_o        (long_wbeat),
-    .wbeat_strb_o   (long_wbeat_strb),
-    .wbeat_take_i   (long_wbeat_take),
-    .bn_valid_o     (bn_valid_o),
-    .bn_ready_i     (bn_ready_i),
-    .bn_req_o       (bn_req_o),
-    .bn_rsp_valid_i (bn_rsp_valid_i),
-    .bn_rsp_i       (bn_rsp_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .load_valid_i    (long_head),
+    .load_i          (long_cmd),
+    .beat_ready_o    (long_ready),
+    .beat_take_i     (long_take),
+    .beat_i          (long_beat),
+    .load_done_o     (long_done),
+    .load_retire_i   (long_retire),
+    .loads_idle_i    (load_empty),
+    .store_valid_i   (accept_long_store),
+    .store_i         (req_cmd),
+    .store_busy_o    (long_store_busy),
+    .store_refused_o (long_refused),
+    .store_done_o    (long_store_done),
+    .store_error_o   (long_store_error),
+    .store_taken_i   (rsp_fire && order_head.kind == KindLongStore),
+    .write_valid_o   (long_write_valid),
+    .write_take_i    (long_write_take),
+    .write_o         (long_write),
+    .wbeat_valid_o   (long_wbeat_valid),
+    .wbeat_o         (long_wbeat),
+    .wbeat_strb_o    (long_wbeat_strb),
+    .wbeat_take_i    (long_wbeat_take),
+    .bn_valid_o      (bn_valid_o),
+    .bn_ready_i      (bn_ready_i),
+    .bn_req_o        (bn_req_o),
+    .bn_rsp_valid_i  (bn_rsp_valid_i),
+    .bn_rsp_i        (bn_rsp_i),
+    .span_valid_o    (span_valid_o),
+    .span_o          (span_o),
+    .span_rsp_valid_i(span_rsp_valid_i),
+    .span_secret_i   (span_secret_i)
   );
 
   // ===========================================================================
@@ -480,12 +485,6 @@ module lzp_dma
   // ===========================================================================
 
   assign job_idle_o = order_empty && load_empty && store_idle && !long_store_busy;
-
-  // tag lookup, not yet used by the long store
-  logic unused_span;
-  assign span_valid_o = 1'b0;
-  assign span_o       = '0;
-  assign unused_span  = span_rsp_valid_i ^ span_secret_i;
 
   always_comb begin
     ring_busy_o = fetch_rings | cpl_rings;

@@ -7,7 +7,8 @@ module lzp_dma_bn
   import lzp_dma_pkg::*;
 #(
   parameter type bn_req_t = lzp_bn_dma_req_t,
-  parameter type bn_rsp_t = lzp_bn_dma_rsp_t
+  parameter type bn_rsp_t = lzp_bn_dma_rsp_t,
+  parameter type span_t   = lzp_bn_span_req_t
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -45,7 +46,13 @@ module lzp_dma_bn
   input  logic    bn_ready_i,
   output bn_req_t bn_req_o,
   input  logic    bn_rsp_valid_i,
-  input  bn_rsp_t bn_rsp_i
+  input  bn_rsp_t bn_rsp_i,
+
+  // tag lookup of the store's area
+  output logic  span_valid_o,
+  output span_t span_o,
+  input  logic  span_rsp_valid_i,
+  input  logic  span_secret_i
 );
 
   // ===========================================================================
@@ -145,57 +152,52 @@ module lzp_dma_bn
   // Store state
   // ===========================================================================
 
-  // The tags of all words are read in a first pass, before the write engine
-  // sees the store. A second pass reads the words again for the beats. The
-  // first pass waits for an empty load queue, so that a store never reads a
-  // word that a load issued before it has still to write.
+  // One lookup of the area's tags decides the store before the write engine
+  // sees it. The lookup waits for an empty load queue, so that it never misses
+  // a word that a load issued before the store has still to write.
   store_state_e state_q;
   dma_cmd_t     store_q;
   dma_frame_t   store_frame;
   count_t       asked_q;
   count_t       got_q;
-  logic         tagged_q;
+  logic         span_asked_q;
   logic         refused_q;
   logic         sent_q;
   logic         waiting_q;
+  logic         store_start;
+  logic         span_answer;
   logic         ask;
   logic         ask_fire;
   bn_addr_t     ask_addr;
-  logic         check_rsp;
-  logic         check_last;
   logic         send_rsp;
   logic         last_beat;
 
   assign store_frame = frame(store_q.addr[OffsetWidth-1:0], store_q.len, store_q.big);
+  assign store_start = store_valid_i && state_q == StoreIdle;
+  assign span_answer = span_rsp_valid_i && state_q == StoreCheck && span_asked_q;
   assign ask_fire    = ask && bn_ready_i;
-  assign check_rsp   = bn_rsp_valid_i && state_q == StoreCheck;
-  assign check_last  = check_rsp && got_q == count_t'(store_frame.top);
   assign send_rsp    = bn_rsp_valid_i && state_q == StoreSend;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StoreIdle;
-      asked_q   <= '0;
-      got_q     <= '0;
-      tagged_q  <= 1'b0;
-      refused_q <= 1'b0;
-      sent_q    <= 1'b0;
-      waiting_q <= 1'b0;
+      state_q      <= StoreIdle;
+      asked_q      <= '0;
+      got_q        <= '0;
+      span_asked_q <= 1'b0;
+      refused_q    <= 1'b0;
+      sent_q       <= 1'b0;
+      waiting_q    <= 1'b0;
     end else begin
       if (ask_fire) begin
-        asked_q <= asked_q + 1'b1;
-      end
-      if (check_rsp || send_rsp) begin
-        got_q <= got_q + 1'b1;
-      end
-      if (check_rsp) begin
-        tagged_q <= tagged_q | bn_rsp_i.secret;
-      end
-      if (ask_fire && state_q == StoreSend) begin
+        asked_q   <= asked_q + 1'b1;
         waiting_q <= 1'b1;
       end
       if (send_rsp) begin
+        got_q     <= got_q + 1'b1;
         waiting_q <= 1'b0;
+      end
+      if (span_valid_o) begin
+        span_asked_q <= 1'b1;
       end
       if (write_take_i) begin
         sent_q <= 1'b1;
@@ -203,21 +205,19 @@ module lzp_dma_bn
       unique case (state_q)
         StoreIdle: begin
           if (store_valid_i) begin
-            state_q   <= StoreCheck;
-            asked_q   <= '0;
-            got_q     <= '0;
-            tagged_q  <= 1'b0;
-            refused_q <= 1'b0;
+            state_q      <= StoreCheck;
+            asked_q      <= '0;
+            got_q        <= '0;
+            span_asked_q <= 1'b0;
+            refused_q    <= 1'b0;
+            sent_q       <= 1'b0;
+            waiting_q    <= 1'b0;
           end
         end
         StoreCheck: begin
-          if (check_last) begin
-            state_q   <= (tagged_q || bn_rsp_i.secret) ? StoreDone : StoreSend;
-            refused_q <= tagged_q || bn_rsp_i.secret;
-            asked_q   <= '0;
-            got_q     <= '0;
-            sent_q    <= 1'b0;
-            waiting_q <= 1'b0;
+          if (span_answer) begin
+            state_q   <= span_secret_i ? StoreDone : StoreSend;
+            refused_q <= span_secret_i;
           end
         end
         StoreSend: begin
@@ -235,13 +235,18 @@ module lzp_dma_bn
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_valid_i && state_q == StoreIdle) begin
+    if (store_start) begin
       store_q <= store_i;
     end
   end
 
+  // The area stays on span_o until the answer, whatever the lookup latency.
+  assign span_valid_o    = state_q == StoreCheck && !span_asked_q && loads_idle_i;
+  assign span_o.addr     = {store_q.region, 3'b000};
+  assign span_o.words    = bn_len_t'(store_frame.top) + 1'b1;
+
   assign store_busy_o    = state_q != StoreIdle;
-  assign store_refused_o = check_last && (tagged_q || bn_rsp_i.secret);
+  assign store_refused_o = span_answer && span_secret_i;
   assign store_done_o    = state_q == StoreDone;
   assign store_error_o   = refused_q;
   assign write_valid_o   = state_q == StoreSend && !sent_q;
@@ -273,7 +278,7 @@ module lzp_dma_bn
   assign ahead = 2'(got_place - place_q);
   assign insert_at = {1'b0, ahead, 4'b0000} + 7'(store_frame.shift) + 7'd1;
 
-  // A word tagged between the two passes goes out as zero bytes.
+  // A word tagged after the lookup goes out as zero bytes.
   assign arrived_word = store_q.big ? reverse_word(bn_rsp_i.data) : bn_rsp_i.data;
   assign insert_word = bn_rsp_i.secret ? '0 : arrived_word;
 
@@ -303,7 +308,7 @@ module lzp_dma_bn
     if (!rst_ni) begin
       place_q  <= '0;
       outbox_q <= '0;
-    end else if (check_last) begin
+    end else if (store_start) begin
       place_q  <= '0;
       outbox_q <= '0;
     end else begin
@@ -322,13 +327,8 @@ module lzp_dma_bn
   always_comb begin
     ask      = 1'b0;
     ask_addr = word_addr(store_q.region, store_q.big, dma_word_t'(asked_q), store_frame.top);
-    if (!out_valid_q && asked_q <= count_t'(store_frame.top)) begin
-      if (state_q == StoreCheck) begin
-        ask      = loads_idle_i;
-        ask_addr = {store_q.region, 3'b000} + bn_addr_t'(asked_q);
-      end else if (state_q == StoreSend) begin
-        ask = !waiting_q && asked_place <= place_q + dma_beats_t'(2);
-      end
+    if (!out_valid_q && asked_q <= count_t'(store_frame.top) && state_q == StoreSend) begin
+      ask = !waiting_q && asked_place <= place_q + dma_beats_t'(2);
     end
   end
 
@@ -354,7 +354,14 @@ module lzp_dma_bn
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_valid_i |-> state_q == StoreIdle);
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bn_rsp_valid_i |-> state_q == StoreCheck || (state_q == StoreSend && waiting_q));
+    bn_rsp_valid_i |-> state_q == StoreSend && waiting_q);
+  a_span_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    span_rsp_valid_i |-> state_q == StoreCheck && span_asked_q);
+  a_span_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_valid_o |=> !span_valid_o);
+  a_span_after_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_valid_o |-> !out_valid_q);
   a_word_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_rsp |-> got_place >= place_q);
   a_outbox_room :

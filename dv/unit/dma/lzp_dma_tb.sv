@@ -107,7 +107,14 @@ module lzp_dma_tb
   output logic [BnWordWidth-1:0]  bn_data_o,
   input  logic                    bn_rsp_valid_i,
   input  logic                    bn_rsp_secret_i,
-  input  logic [BnWordWidth-1:0]  bn_rsp_data_i
+  input  logic [BnWordWidth-1:0]  bn_rsp_data_i,
+
+  // bnmem tag lookup
+  output logic                    span_valid_o,
+  output logic [BnAddrWidth-1:0]  span_addr_o,
+  output logic [BnLenWidth-1:0]   span_words_o,
+  input  logic                    span_rsp_valid_i,
+  input  logic                    span_secret_i
 );
 
   lzp_axi_req_t   axi_req;
@@ -122,6 +129,7 @@ module lzp_dma_tb
   lzp_dp_rsp_t    rsp;
   lzp_bn_dma_req_t bn_req;
   lzp_bn_dma_rsp_t bn_rsp;
+  lzp_bn_span_req_t span;
 
   // AXI
   assign aw_valid_o = axi_req.aw_valid;
@@ -208,6 +216,9 @@ module lzp_dma_tb
   assign bn_rsp.secret = bn_rsp_secret_i;
   assign bn_rsp.data   = bn_rsp_data_i;
 
+  assign span_addr_o   = span.addr;
+  assign span_words_o  = span.words;
+
   lzp_dma #(
     .Cfg       (LzpCfg),
     .axi_req_t (lzp_axi_req_t),
@@ -248,10 +259,10 @@ module lzp_dma_tb
     .bn_req_o          (bn_req),
     .bn_rsp_valid_i    (bn_rsp_valid_i),
     .bn_rsp_i          (bn_rsp),
-    .span_valid_o      (),
-    .span_o            (),
-    .span_rsp_valid_i  (1'b0),
-    .span_secret_i     (1'b0)
+    .span_valid_o      (span_valid_o),
+    .span_o            (span),
+    .span_rsp_valid_i  (span_rsp_valid_i),
+    .span_secret_i     (span_secret_i)
   );
 
 endmodule

@@ -10,6 +10,7 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -71,8 +72,7 @@ struct BnMemory {
   bool rsp_valid = false;
   bool rsp_secret = false;
   Word rsp_data{};
-  std::map<unsigned, unsigned> reads;     // reads of each word
-  std::map<unsigned, unsigned> tag_after;  // tag set once a word has had this many reads
+  std::map<unsigned, unsigned> reads;  // reads of each word by the store in progress
 
   void fill(std::mt19937_64 &rng) {
     for (unsigned a = 0; a < 512; a++) {
@@ -104,6 +104,13 @@ struct Burst {
   unsigned id;
   uint64_t addr;
   unsigned len;
+  int lookup = -1;  // tag lookup that must answer first, for a long store
+};
+
+// tag lookup of one long store
+struct SpanExpect {
+  unsigned addr;
+  unsigned words;
 };
 
 // bursts of one transfer, split where it would cross a 4 KiB boundary
@@ -199,9 +206,36 @@ class Bench {
   unsigned bn_writes = 0;
   unsigned bn_reads = 0;
 
+  // Tag lookups answer after span_latency cycles, or after 1 or 2 at random
+  // when it is 0, with the tags as they were in the cycle of the request.
+  // The secret input carries noise while no answer is due. Both draw from a
+  // generator of their own, which leaves the other stimulus as it was.
+  std::mt19937_64 span_rng;
+  unsigned span_latency = 0;
+  std::deque<SpanExpect> span_expect;
+  bool span_pending = false;
+  uint64_t span_due = 0;
+  bool span_due_secret = false;
+  SpanExpect span_held{};
+  bool span_rsp_valid = false;
+  bool span_rsp_secret = false;
+  unsigned lookups = 0;
+  unsigned lookups_answered = 0;
+  unsigned long_stores = 0;
+  std::set<unsigned> tag_on_answer;  // words tagged in the cycle the next lookup answers
+
+  // words of the long store in progress, each to be read once unless refused
+  bool store_open = false;
+  SpanExpect store_area{};
+  bool store_refused = false;
+
   // the plusargs reach the context before the model takes its initial values
   Bench(int argc, char **argv, uint64_t seed)
-      : ctx(with_args(argc, argv)), top(new Vlzp_dma_tb(ctx.get())), clock(top.get()), rng(seed) {
+      : ctx(with_args(argc, argv)),
+        top(new Vlzp_dma_tb(ctx.get())),
+        clock(top.get()),
+        rng(seed),
+        span_rng(seed ^ 0x5350414Eull) {
     mem.rng = &rng;
     ring_busy_seen.assign(16, 0);
   }
@@ -278,6 +312,8 @@ class Bench {
     top->bn_rsp_valid_i = bn.rsp_valid;
     top->bn_rsp_secret_i = bn.rsp_secret;
     put_bytes(top->bn_rsp_data_i, bn.rsp_data.data(), 32);
+    top->span_rsp_valid_i = span_rsp_valid;
+    top->span_secret_i = span_rsp_secret;
 
     top->fetch_valid_i = fetch_valid;
     if (!fetch_queue.empty()) {
@@ -307,6 +343,8 @@ class Bench {
     if (!cpl_valid && !cpl_queue.empty() && chance(cpl_valid_pct)) cpl_valid = true;
     rsp_ready = chance(rsp_ready_pct);
     bn.ready = bn.grant_pct >= 100 || chance(bn.grant_pct);
+    span_rsp_valid = span_pending && clock.cycle() == span_due;
+    span_rsp_secret = span_rsp_valid ? span_due_secret : (span_rng() & 1) != 0;
     apply_inputs();
     clock.eval();
     sample();
@@ -331,8 +369,15 @@ class Bench {
                 top->aw_cache_o, top->aw_prot_o);
       aw_seen.push_back(AwSeen{top->aw_id_o, top->aw_addr_o, top->aw_len_o, 0});
       if (top->aw_id_o == IdStore) store_bursts++;
-      if (check_bursts && top->aw_id_o == IdStore)
-        expect_burst(aw_expect, "AW", top->aw_id_o, top->aw_addr_o, top->aw_len_o);
+      if (check_bursts && top->aw_id_o == IdStore) {
+        Burst e = expect_burst(aw_expect, "AW", top->aw_id_o, top->aw_addr_o, top->aw_len_o);
+        if (e.lookup >= 0 && lookups_answered <= unsigned(e.lookup)) {
+          char buf[120];
+          snprintf(buf, sizeof buf, "long store burst at 0x%llx on AW before its tag lookup answered",
+                   (unsigned long long)top->aw_addr_o);
+          fail(buf);
+        }
+      }
     }
     watch_w();
     if (top->w_valid_o && top->w_ready_i) {
@@ -352,6 +397,7 @@ class Bench {
       req_valid = false;
     }
     if (top->rsp_valid_o && top->rsp_ready_i) check_rsp();
+    sample_span();
     sample_bn();
     if (idle_watch && top->job_idle_o && !(top->req_valid_i && top->req_ready_o) &&
         (!job_expect.empty() || mem.reads_open != 0 || mem.writes_open != 0)) {
@@ -390,13 +436,14 @@ class Bench {
     if (raise) withdraw = true;
   }
 
-  void expect_burst(std::deque<Burst> &q, const char *ch, unsigned id, uint64_t addr, unsigned len) {
+  Burst expect_burst(std::deque<Burst> &q, const char *ch, unsigned id, uint64_t addr,
+                     unsigned len) {
     char buf[160];
     if (q.empty()) {
       snprintf(buf, sizeof buf, "%s burst at 0x%llx with none expected", ch,
                (unsigned long long)addr);
       fail(buf);
-      return;
+      return Burst{id, addr, len, -1};
     }
     Burst e = q.front();
     q.pop_front();
@@ -405,6 +452,73 @@ class Bench {
                ch, id, (unsigned long long)addr, len, e.id, (unsigned long long)e.addr, e.len);
       fail(buf);
     }
+    return e;
+  }
+
+  // --------------------------------------------------------------------------
+  // bnmem tag lookup
+  // --------------------------------------------------------------------------
+
+  // One lookup per long store, after the loads ahead of it have written
+  // bnmem, with the area held until the answer.
+  void sample_span() {
+    char buf[160];
+    if (top->span_rsp_valid_i) {
+      span_pending = false;
+      lookups_answered++;
+      for (unsigned a : tag_on_answer) bn.tags[a] = true;
+      tag_on_answer.clear();
+    }
+    if (!top->span_valid_o) {
+      if (span_pending && (top->span_addr_o != span_held.addr || top->span_words_o != span_held.words))
+        fail("lookup area changed before the answer");
+      return;
+    }
+    lookups++;
+    if (span_pending) fail("second tag lookup before the answer");
+    if (!bn_expect.empty()) fail("tag lookup before the loads ahead of the store wrote bnmem");
+    SpanExpect got{unsigned(top->span_addr_o), unsigned(top->span_words_o)};
+    if (span_expect.empty()) {
+      fail("tag lookup with no long store waiting");
+    } else {
+      SpanExpect e = span_expect.front();
+      span_expect.pop_front();
+      if (e.addr != got.addr || e.words != got.words) {
+        snprintf(buf, sizeof buf, "tag lookup of %u words from %u, expected %u from %u", got.words,
+                 got.addr, e.words, e.addr);
+        fail(buf);
+      }
+    }
+    bool secret = false;
+    for (unsigned j = 0; j < got.words; j++) secret = secret || bn.tags[(got.addr + j) & 511];
+    unsigned latency = span_latency ? span_latency : 1 + unsigned(span_rng() % 2);
+    span_pending = true;
+    span_due = clock.cycle() + latency;
+    span_due_secret = secret;
+    span_held = got;
+  }
+
+  // The store before the next one read each word of its area once, or none
+  // when it was refused.
+  void close_store_reads() {
+    if (!store_open) return;
+    store_open = false;
+    for (auto &kv : bn.reads) {
+      bool inside = !store_refused && ((kv.first - store_area.addr) & 511) < store_area.words;
+      if (!inside || kv.second != 1) {
+        char buf[120];
+        snprintf(buf, sizeof buf, "long store read bnmem word %u %u times", kv.first, kv.second);
+        fail(buf);
+        break;
+      }
+    }
+    if (!store_refused && bn.reads.size() != store_area.words) {
+      char buf[120];
+      snprintf(buf, sizeof buf, "long store read %zu of the %u words of its area", bn.reads.size(),
+               store_area.words);
+      fail(buf);
+    }
+    bn.reads.clear();
   }
 
   // --------------------------------------------------------------------------
@@ -441,9 +555,7 @@ class Bench {
         answer = true;
         bn.rsp_data = bn.words[addr];
         bn.rsp_secret = bn.tags[addr];
-        unsigned n = ++bn.reads[addr];
-        auto it = bn.tag_after.find(addr);
-        if (it != bn.tag_after.end() && n >= it->second) bn.tags[addr] = true;
+        ++bn.reads[addr];
       }
     }
     bn.rsp_valid = answer;
@@ -590,27 +702,34 @@ class Bench {
   }
 
   // The store reads bnmem after the loads before it, whose words the image
-  // already holds. A word tagged only after the check pass leaves as zero
+  // already holds. A word tagged only after the tag lookup leaves as zero
   // bytes.
   void accept_long_store(const JobRequest &r, JobExpect &e) {
     unsigned len = long_length(r);
     unsigned top_word = (len - 1) / 32;
     bool tagged = false;
     for (unsigned j = 0; j <= top_word; j++) tagged = tagged || bn.tags[(r.region * 8 + j) & 511];
+    close_store_reads();
+    store_open = true;
+    store_area = SpanExpect{(r.region * 8) & 511, top_word + 1};
+    store_refused = tagged;
+    span_expect.push_back(store_area);
+    int lookup = int(long_stores++);
     e.wen = false;
     e.error = tagged;
     if (tagged) return;
     std::map<uint64_t, uint8_t> &bytes = track_beats ? pending : shadow;
     for (unsigned i = 0; i < len; i++) {
       unsigned addr = (r.region * 8 + i / 32) & 511;
-      bool late = bn.tag_after.count(addr) != 0;
+      bool late = tag_on_answer.count(addr) != 0;
       uint64_t at = r.big ? r.ptr + len - 1 - i : r.ptr + i;
       if (mem.resp_of(at) == 0) bytes[at] = late ? 0 : bn_image[addr][i % 32];
       if (check_bursts) strobe_expect[at] = true;
       long_beats.insert(at & ~15ull);
     }
     std::vector<Burst> bursts = bursts_of(IdStore, r.ptr, len);
-    for (const Burst &b : bursts) {
+    for (Burst &b : bursts) {
+      b.lookup = lookup;
       expect_store_beats += b.len + 1;
       if (check_bursts) aw_expect.push_back(b);
     }
@@ -1281,9 +1400,17 @@ static void check_long(Bench &b) {
   b.check_bn();
   b.check_shadow();
   b.check_untouched();
+  b.close_store_reads();
   if (!b.ar_expect.empty()) b.fail("AR bursts expected but never issued");
   if (!b.aw_expect.empty()) b.fail("AW bursts expected but never issued");
   if (!b.strobe_expect.empty()) b.fail("result bytes never strobed");
+  if (!b.span_expect.empty() || b.span_pending) b.fail("a long store without its tag lookup");
+  if (b.lookups != b.long_stores || b.lookups_answered != b.lookups) {
+    char buf[120];
+    snprintf(buf, sizeof buf, "%u tag lookups and %u answers for %u long stores", b.lookups,
+             b.lookups_answered, b.long_stores);
+    b.fail(buf);
+  }
 }
 
 // one transfer of every length at every offset, in both byte orders
@@ -1433,18 +1560,63 @@ static void test_long_store_tagged(Bench &b) {
   }
 }
 
-// A word tagged after the check pass and before its second read goes out as
-// zero bytes.
-static void test_long_tag_between_passes(Bench &b) {
+// A word tagged after the lookup has answered, before its read, goes out as
+// zero bytes, and the store is not refused.
+static void test_long_tag_after_lookup(Bench &b) {
   settle_long(b, 100, 100);
-  JobRequest r = long_request(b, OpLongStore, 0x5300005, 200, false);
-  r.region = 10;
-  b.bn.tag_after[r.region * 8 + 3] = 1;
-  b.job_queue.push_back(r);
+  b.refused_pulses = 0;
+  for (unsigned k = 0; k < 4; k++) {
+    JobRequest r = long_request(b, OpLongStore, 0x5300005 + 0x1000ull * k, 200 + 40 * k, k & 1);
+    r.region = 10 + 4 * k;
+    b.tag_on_answer.insert(r.region * 8 + 1 + k);
+    b.job_queue.push_back(r);
+    b.run();
+  }
+  check_long(b);
+  if (b.refused_pulses != 0) b.fail("a store refused for a tag set after its lookup");
+}
+
+// Stores at each lookup latency, some after a load of their own region, some
+// with a tagged word in the area and some with one just above it. The
+// contract gives 1 or 2 cycles, and 4 shows that the unit waits for the
+// answer rather than counting.
+static void test_long_store_lookup(Bench &b) {
+  settle_long(b, 100, 100);
+  b.mem.set.min_latency = 20;
+  b.mem.set.max_latency = 20;
+  unsigned refused = 0;
+  uint64_t base = 0x5380000;
+  unsigned first_region = 0;
+  for (unsigned latency : {1u, 2u, 4u}) {
+    b.span_latency = latency;
+    for (unsigned k = 0; k < 6; k++) {
+      // three regions apart, so that no tag above an area falls in another
+      unsigned region = first_region + 3 * k;
+      JobRequest store = long_request(b, OpLongStore, base + 0x800 + k, 33 + 95 * k, k & 1);
+      store.region = region;
+      unsigned top_word = (Bench::long_length(store) - 1) / 32;
+      if (k % 3 == 0) {
+        JobRequest load = long_request(b, OpLongLoad, base + 3 * k, 512, k & 2);
+        load.region = region;
+        b.job_queue.push_back(load);
+      } else {
+        unsigned word = k % 3 == 1 ? unsigned(b.rng() % (top_word + 1)) : top_word + 1;
+        b.bn.tags[(region * 8 + word) & 511] = true;
+        refused += k % 3 == 1;
+      }
+      b.job_queue.push_back(store);
+      base += 0x2000;
+    }
+    first_region += 18;
+  }
   b.refused_pulses = 0;
   b.run();
   check_long(b);
-  if (b.refused_pulses != 0) b.fail("a store refused after its check pass");
+  if (b.refused_pulses != refused) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "%u refused pulses, expected %u", b.refused_pulses, refused);
+    b.fail(buf);
+  }
 }
 
 // Long stores withdrawn at random cycles send blank beats and keep their
@@ -1558,7 +1730,8 @@ int main(int argc, char **argv) {
       {"long_load_error", test_long_load_error},
       {"long_store_error", test_long_store_error},
       {"long_store_tagged", test_long_store_tagged},
-      {"long_tag_between_passes", test_long_tag_between_passes},
+      {"long_tag_after_lookup", test_long_tag_after_lookup},
+      {"long_store_lookup", test_long_store_lookup},
       {"long_store_after_load", test_long_store_after_load},
       {"long_withdraw", test_long_withdraw},
       {"long_abort", test_long_abort},
