@@ -58,8 +58,13 @@ module lzp_dma_write
   // ===========================================================================
 
   localparam int unsigned DataWidth = Cfg.AxiDataWidth;
-  localparam int unsigned MaxWrites = 8;
-  localparam int unsigned StoreBWidth = $clog2(MaxWrites + 1);
+  localparam int unsigned MaxWrites = Cfg.MaxWritesInFlight;
+  localparam int unsigned StoreBWidth = $clog2(MaxWrites + 1) + 1;
+
+  // a store across a 4 KiB boundary needs room for two bursts
+  if (MaxWrites < 2) begin : g_limit_check
+    $error("lzp_dma_write: MaxWritesInFlight must be at least 2");
+  end
 
   // ===========================================================================
   // Store command
@@ -150,6 +155,8 @@ module lzp_dma_write
   logic                         write_done;
   logic       [StoreBWidth-1:0] store_b_q;
   logic       [StoreBWidth-1:0] writes_open;
+  logic                         store_fits;
+  logic                         long_fits;
   logic       [BufferWidth-1:0] store_shifted;
   logic       [BufferBytes-1:0] store_strobes;
   logic       [BufferBytes-1:0] store_mask;
@@ -161,12 +168,13 @@ module lzp_dma_write
     job_cmd.region, job_cmd.addr[OffsetWidth-1:0]
   };
 
-  // A store may need two bursts, so it starts only with room for both.
-  // A record starts only when the previous one has its response.
+  // A write starts only with room for all of its bursts, one or two. A
+  // record starts only when the previous one has its response.
   assign writes_open = store_b_q + StoreBWidth'(cpl_open_q);
-  assign take_store = !busy_q && store_cmd_valid_q && (writes_open <= StoreBWidth'(MaxWrites - 2));
-  assign take_long = !busy_q && !store_cmd_valid_q && long_valid_i &&
-                     (writes_open <= StoreBWidth'(MaxWrites - 2));
+  assign store_fits = writes_open + StoreBWidth'(store_cmd_q.split) < StoreBWidth'(MaxWrites);
+  assign long_fits = writes_open + StoreBWidth'(long_i.split) < StoreBWidth'(MaxWrites);
+  assign take_store = !busy_q && store_cmd_valid_q && store_fits;
+  assign take_long = !busy_q && !store_cmd_valid_q && long_valid_i && long_fits;
   assign take_cpl    = !busy_q && !store_cmd_valid_q && !long_valid_i && cpl_cmd_valid_q &&
                        !cpl_open_q && (writes_open < StoreBWidth'(MaxWrites));
   assign job_cmd = take_long ? long_i : store_cmd_q;

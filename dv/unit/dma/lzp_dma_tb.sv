@@ -114,7 +114,10 @@ module lzp_dma_tb
   output logic [BnAddrWidth-1:0]  span_addr_o,
   output logic [BnLenWidth-1:0]   span_words_o,
   input  logic                    span_rsp_valid_i,
-  input  logic                    span_secret_i
+  input  logic                    span_secret_i,
+
+  // configured write limit
+  output logic [7:0]              write_limit_o
 );
 
   lzp_axi_req_t   axi_req;
@@ -218,6 +221,7 @@ module lzp_dma_tb
 
   assign span_addr_o   = span.addr;
   assign span_words_o  = span.words;
+  assign write_limit_o = 8'(LzpCfg.MaxWritesInFlight);
 
   lzp_dma #(
     .Cfg       (LzpCfg),

@@ -2,6 +2,7 @@
 // tb_dma.cpp : lzp_dma unit testbench
 // =============================================================================
 
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <cstdlib>
@@ -229,6 +230,12 @@ class Bench {
   SpanExpect store_area{};
   bool store_refused = false;
 
+  // write limit and the cycles of the AW and B handshakes
+  unsigned write_limit = 0;
+  std::vector<uint64_t> aw_cycles;
+  std::vector<uint64_t> b_cycles;
+  unsigned writes_before_b = 0;  // peak of outstanding writes before the first response
+
   // the plusargs reach the context before the model takes its initial values
   Bench(int argc, char **argv, uint64_t seed)
       : ctx(with_args(argc, argv)),
@@ -238,6 +245,8 @@ class Bench {
         span_rng(seed ^ 0x5350414Eull) {
     mem.rng = &rng;
     ring_busy_seen.assign(16, 0);
+    top->eval();
+    write_limit = top->write_limit_o;
   }
 
   static VerilatedContext *with_args(int argc, char **argv) {
@@ -368,6 +377,7 @@ class Bench {
       mem.on_aw(top->aw_id_o, top->aw_addr_o, top->aw_len_o, top->aw_size_o, top->aw_burst_o,
                 top->aw_cache_o, top->aw_prot_o);
       aw_seen.push_back(AwSeen{top->aw_id_o, top->aw_addr_o, top->aw_len_o, 0});
+      aw_cycles.push_back(clock.cycle());
       if (top->aw_id_o == IdStore) store_bursts++;
       if (check_bursts && top->aw_id_o == IdStore) {
         Burst e = expect_burst(aw_expect, "AW", top->aw_id_o, top->aw_addr_o, top->aw_len_o);
@@ -386,8 +396,16 @@ class Bench {
       mem.on_w(data, top->w_strb_o, top->w_last_o);
     }
     pair_beats();
-    if (top->b_valid_i && top->b_ready_o) mem.on_b_fire();
-    if (mem.writes_open > 8) fail("more than 8 writes outstanding");
+    if (top->b_valid_i && top->b_ready_o) {
+      mem.on_b_fire();
+      b_cycles.push_back(clock.cycle());
+    }
+    if (b_cycles.empty() && mem.writes_open > writes_before_b) writes_before_b = mem.writes_open;
+    if (mem.writes_open > write_limit) {
+      char buf[80];
+      snprintf(buf, sizeof buf, "more than %u writes outstanding", write_limit);
+      fail(buf);
+    }
     if (mem.cpl_open > 1) fail("more than one completion write outstanding");
 
     // sequencer port
@@ -1073,6 +1091,41 @@ static void test_read_limit_whole(Bench &b) {
   }
 }
 
+// The writes reach the configured limit, which is the specification's 4,
+// before the first response, and the write after the limit starts only once
+// a response has freed its room. With no backpressure it starts within gap
+// cycles of that response.
+static void check_write_limit(Bench &b, unsigned gap) {
+  char buf[120];
+  b.check_shadow();
+  b.check_untouched();
+  if (b.write_limit != 4) {
+    snprintf(buf, sizeof buf, "configured write limit %u, the specification's is 4", b.write_limit);
+    b.fail(buf);
+  }
+  if (b.mem.writes_max != b.write_limit || b.writes_before_b != b.write_limit) {
+    snprintf(buf, sizeof buf, "peak writes outstanding %u, %u before the first response, expected %u",
+             b.mem.writes_max, b.writes_before_b, b.write_limit);
+    b.fail(buf);
+  }
+  if (b.aw_cycles.size() <= b.write_limit || b.b_cycles.empty()) {
+    b.fail("too few writes to pass the limit");
+    return;
+  }
+  uint64_t next = b.aw_cycles[b.write_limit];
+  auto freed = std::lower_bound(b.b_cycles.begin(), b.b_cycles.end(), next);
+  if (next <= b.b_cycles.front()) {
+    snprintf(buf, sizeof buf, "write %u on AW at cycle %llu before any response", b.write_limit + 1,
+             (unsigned long long)next);
+    b.fail(buf);
+  } else if (next - *(freed - 1) > gap) {
+    snprintf(buf, sizeof buf, "write %u on AW %llu cycles after the response that made room",
+             b.write_limit + 1, (unsigned long long)(next - *(freed - 1)));
+    b.fail(buf);
+  }
+}
+
+// Stores that cross a 4 KiB boundary take two bursts each.
 static void test_write_limit(Bench &b) {
   settle_random(b, 100);
   b.mem.set.min_latency = 150;
@@ -1081,13 +1134,34 @@ static void test_write_limit(Bench &b) {
     b.job_queue.push_back(field_request(b, OpStore, 0xB00000 + 0x1000ull * (k + 1) - 8, 72, false));
   add_completions(b, 6, 0xB80000);
   b.run();
-  b.check_shadow();
-  b.check_untouched();
-  if (b.mem.writes_max != 8) {
-    char buf[80];
-    snprintf(buf, sizeof buf, "peak writes outstanding %u, expected 8", b.mem.writes_max);
-    b.fail(buf);
-  }
+  check_write_limit(b, 8);
+}
+
+// Stores inside one page take one burst each, so four stores fill the limit
+// and the fifth waits.
+static void test_write_limit_whole(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 150;
+  b.mem.set.max_latency = 150;
+  for (unsigned k = 0; k < 8; k++)
+    b.job_queue.push_back(field_request(b, OpStore, 0xB40010 + 0x100ull * k + k, 66, k & 1));
+  b.run();
+  check_write_limit(b, 4);
+}
+
+// A record still due, a store that crosses a boundary and the store after it
+// are all four outstanding, as the specification's example of the bound has
+// them. A fifth write waits.
+static void test_write_limit_mixed(Bench &b) {
+  settle_random(b, 100);
+  b.mem.set.min_latency = 150;
+  b.mem.set.max_latency = 150;
+  add_completions(b, 2, 0xBC0000);
+  for (unsigned i = 0; i < 12; i++) b.step();
+  b.job_queue.push_back(field_request(b, OpStore, 0xBD1000 - 40, 72, false));
+  b.job_queue.push_back(field_request(b, OpStore, 0xBD1100, 36, true));
+  b.run();
+  check_write_limit(b, 4);
 }
 
 static void test_priority(Bench &b) {
@@ -1326,7 +1400,9 @@ static void test_withdraw_next_job(Bench &b) {
 }
 
 // Jobs of random stores and records, each withdrawn at a random cycle or not
-// at all, under random backpressure.
+// at all, under random backpressure. A third of the withdrawn jobs wait from
+// that cycle for a W beat that is presented and not taken, so that every
+// seed reaches a beat held over the withdrawal.
 static void test_withdraw_random(Bench &b) {
   settle_withdraw(b);
   b.mem.set.min_latency = 1;
@@ -1346,7 +1422,11 @@ static void test_withdraw_random(Bench &b) {
     add_completions(b, unsigned(b.rng() % 3), base + 0x3800);
     uint64_t at = b.clock.cycle() + b.rng() % 60;
     bool never = b.rng() % 4 == 0;
-    b.withdraw_when = [&b, at, never] { return !never && b.clock.cycle() >= at; };
+    bool held = !never && b.rng() % 3 == 0;
+    b.withdraw_when = [&b, at, never, held] {
+      bool stalled = b.top->w_valid_o && !b.top->w_ready_i;
+      return !never && b.clock.cycle() >= at && (!held || stalled);
+    };
     unsigned blank_before = b.blank_beats, beats_before = b.store_beats;
     b.run();
     landed += (b.store_beats - beats_before) - (b.blank_beats - blank_before);
@@ -1360,8 +1440,12 @@ static void test_withdraw_random(Bench &b) {
   if (!b.pending.empty()) b.fail("store bytes whose beat was never sent");
   if (b.store_beats != b.expect_store_beats || b.store_bursts != b.expect_store_bursts)
     b.fail("store bursts or beats differ from the stores issued");
-  if (b.blank_beats == 0 || b.held_over == 0 || landed == 0)
-    b.fail("the jobs did not reach blank, held and landed beats");
+  if (b.blank_beats == 0 || b.held_over == 0 || landed == 0) {
+    char buf[120];
+    snprintf(buf, sizeof buf, "the jobs did not reach blank, held and landed beats (%u, %u and %u)",
+             b.blank_beats, b.held_over, landed);
+    b.fail(buf);
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -1708,6 +1792,8 @@ int main(int argc, char **argv) {
       {"read_limit", test_read_limit},
       {"read_limit_whole", test_read_limit_whole},
       {"write_limit", test_write_limit},
+      {"write_limit_whole", test_write_limit_whole},
+      {"write_limit_mixed", test_write_limit_mixed},
       {"job_priority", test_priority},
       {"error_drain", test_errors},
       {"store_error", test_store_error},
