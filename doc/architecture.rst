@@ -64,6 +64,7 @@ Operand width               576 bits
 Binary multiplier chunk     192 bits
 AXI data / address / ID     128 / 64 / 4 bits
 Reads in flight             8
+Writes in flight            4
 Scalar register width       640 bits
 ==========================  ==========
 
@@ -482,7 +483,10 @@ Transfer port                     lzp_dma and lzp_rand   ``lzp_bn_dma_req_t``: w
                                   to lzp_bn              tag, 256-bit data. A read returns
                                                          ``lzp_bn_dma_rsp_t`` (tag and data) in the
                                                          cycle after its grant, with no ready
-Span tag port                     lzp_dma to lzp_bn      tied off in ``lzp_top``
+Span tag port                     lzp_dma to lzp_bn      ``lzp_bn_span_req_t``: first word address
+                                                         and word count, with a one-cycle valid. A
+                                                         one-cycle response valid carries the OR of
+                                                         the tags one or two cycles later
 ================================  =====================  ==========================================
 
 ``lzp_dma`` and ``lzp_rand`` share the transfer port without an arbiter.
@@ -490,9 +494,9 @@ Span tag port                     lzp_dma to lzp_bn      tied off in ``lzp_top``
 ready of ``lzp_dma`` low meanwhile. The programs never draw the blinding word
 while a transfer is outstanding, so the two never meet.
 
-The span tag port returns the OR of the tags of a span of words in one
-cycle. ``lzp_dma`` has no port for it, so a long store reads the tags through
-the transfer port instead (section Transfers and Blinding Word).
+The span tag port returns the OR of the tags of a span of words.
+``lzp_dma`` raises the request for one cycle, holds the span until the
+response, and waits for the response pulse rather than counting cycles.
 
 Operand Memory
 --------------
@@ -725,18 +729,19 @@ The interface specification requires that neither flag changes a job's
 count. Both differences were found by reading the RTL and have not been
 measured.
 
-A store reads its words twice, because ``lzp_dma`` reaches the tags only
-through the transfer port. The first pass starts once the load queue is
-empty, which keeps a store from reading a word that an earlier load has
-still to write. It reads every word of the area in ascending order and
-collects the tags. A tagged word refuses the store before the write engine
-sees it. Nothing reaches AW, ``store_refused_o`` pulses and the job ends with
-FAULT. The second pass reads the words again in burst order into an outbox
-of five beats, from which the W beats are cut with WSTRB on the result bytes
-only and zero data in every other byte. A word is read when the outbox is at
-most two beats short of it. A word tagged between the passes is sent as zero
-bytes. The store is answered after its last W beat, as a short store is, and
-the job waits for its B responses in the drain.
+A store first looks up the tags of its whole area at the span tag port.
+The lookup is raised once the load queue is empty, which keeps it from
+missing a word that an earlier load has still to write. A tagged area
+refuses the store before the write engine sees it. Nothing reaches AW,
+``store_refused_o`` pulses and the job ends with FAULT. Otherwise each word
+is read once, in burst order, into an outbox of five beats, from which the W
+beats are cut with WSTRB on the result bytes only and zero data in every
+other byte. A word is read when the outbox is at most two beats short of it.
+A word whose tag is set when it is read, which needs a tag set after the
+lookup, is sent as zero bytes and the store is not refused. The store is
+answered after its last W beat, as a short store is, and the job waits for
+its B responses in the drain. The write engine starts a write only when its
+one or two bursts fit under the limit of 4 writes outstanding.
 
 ``lzp_rand`` writes the blinding word of MODEXP, one entropy word taken
 unchanged, into bits [63:0] of word 0 of region RW, with the rest of the word

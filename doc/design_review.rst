@@ -214,7 +214,7 @@ in ``make test-top-long-int``, outside ``make test`` and CI.
        LMULW (planted bug M35 is killed there), the error flag of LBIT on a
        tagged word, and the bnmem scrub of every word and tag. Refused and
        zeroed tagged stores in ``make test-dma`` (``long_store_tagged``,
-       ``long_tag_between_passes``). The RTL does not clear the multiplier's
+       ``long_store_lookup``, ``long_tag_after_lookup``). The RTL does not clear the multiplier's
        modulus buffer, context tags or accumulators at the scrub
        (Lanzhou-PKA Architecture, section Stops and Scrub), so that part of
        the fix is not built. No key-isolation proof includes bnmem or the

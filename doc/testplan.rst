@@ -966,8 +966,10 @@ tests in the table below. All of them are in ``make test``.
        ``long_load_alignment``, ``long_store_alignment``,
        ``long_page_cross``, ``long_mixed``, ``long_read_limit``,
        ``long_bank_stall``, ``long_load_error``, ``long_store_error``,
-       ``long_store_tagged``, ``long_tag_between_passes``,
-       ``long_store_after_load``, ``long_withdraw`` and ``long_abort``.
+       ``long_store_tagged``, ``long_store_lookup``,
+       ``long_tag_after_lookup``, ``long_store_after_load``,
+       ``long_withdraw`` and ``long_abort``, and the write limit of 4 in
+       ``write_limit``, ``write_limit_whole`` and ``write_limit_mixed``.
    * - ``make test-rand``
      - RN_LWORD against a model of the transfer port's ready: the word in
        every region, the draw order, a held write, and stops before, during

@@ -268,7 +268,6 @@ listed failure does not fail CI. One case is listed there now
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
-| A long store reads its words twice | the tag check reads every word of the area through the transfer port before AW, a pass of ceil(L/32) reads. `lzp_bn` gives the tags of a span in one cycle at its span port, which `lzp_dma` has no port for |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
 | A full `.ci/run` takes 75 minutes, against the limit of 40 | the run of commit 91da540 in a clean clone with an empty HOME took 4,476 s on the 8-core machine, with two to four single long-integer cases running beside it, and failed only in `test-host` (VERSION, corrected since) and the coverage report that depends on it (1,394,343 checks passed). The release run took 3,420 s on an idle machine. The long-integer cases of CI add about 2,000 to 2,800 CPU seconds and their coverage runs about 1,000 more, an estimate from the cases' cycle counts. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`; running them once, under Verilator with coverage, is the change planned for this and is not made |
 | The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
@@ -299,8 +298,6 @@ listed failure does not fail CI. One case is listed there now
 | The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
 | Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
-| `lzp_dma` alone accepts up to 8 writes outstanding, twice the specification's limit of 4 | the engine stays within 4 because no program has more than two stores and a record in flight, which the assertion `port_writes_bound` of `lzp_top` checks in every top-level case; the DMA unit test `write_limit` checks the unit's own limit of 8. A program with more stores would need the limit lowered |
 | A short store puts the register's bytes above the operand's length on W without their strobes | the specification fixes WSTRB, not the data of bytes without a strobe. The stored values are reduced below p or n, so those bytes are zero in every program, but no check covers it |
-| The DMA unit case `withdraw_random` fails at seed 3 (`make test-dma DMA_SEED=3`) | its 80 random jobs at that seed do not reach all three of blanked, held-over and landed store beats, which the case requires at its end; every data check of the case passes first. CI runs seed 1, and seeds 2 and 4 to 12 pass |
 | The stress scenario judges QUIESCE and ring resets by a record's AW, not by its issue to the record writer | a record reaches AW three cycles after its issue and waits further behind job stores, so a record issued before the edge can be flagged; the checks allow one cycle (`stress_long_1` and `stress_short_1` pass) |
 | The stress scenario's interrupt model compares U with COAL_CNT only at a record handshake | the specification compares at every edge, so a COAL_CNT written below a running U fires at once; the scenario writes COAL_CNT only on an idle ring, and the host unit test `coalesce_lowered` checks the rule |
