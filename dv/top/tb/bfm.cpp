@@ -158,6 +158,7 @@ void AxiMemory::reset() {
   write_current_ = -1;
   r_valid_ = false;
   b_valid_ = false;
+  r_error_ = -1;
   aw_presented_ = 0;
   w_presented_ = 0;
   for (auto& record : write_log) record.responded = true;
@@ -169,6 +170,44 @@ int AxiMemory::error_for(uint64_t begin, uint64_t end, bool is_write) const {
     if (begin < range.end && range.begin < end) return range.response;
   }
   return lzp::RespOkay;
+}
+
+int AxiMemory::beat_error_for(uint64_t begin, uint64_t end, bool is_write) const {
+  for (size_t i = 0; i < beat_errors.size(); ++i) {
+    const BeatError& error = beat_errors[i];
+    if (error.write != is_write || error.address < begin || error.address >= end) continue;
+    uint64_t beats = (end - (begin & ~15ull) + 15) / 16;
+    if (!is_write && error.beat >= 0 && static_cast<uint64_t>(error.beat) >= beats) continue;
+    return static_cast<int>(i);
+  }
+  return -1;
+}
+
+int AxiMemory::response_for(uint64_t begin, uint64_t end, bool is_write) const {
+  int response = error_for(begin, end, is_write);
+  if (response >= lzp::RespSlvErr) return response;
+  int error = beat_error_for(begin, end, is_write);
+  return error >= 0 ? beat_errors[error].response : response;
+}
+
+int AxiMemory::read_response(const Burst& burst, int* error) const {
+  *error = -1;
+  if (burst.response >= lzp::RespSlvErr || beat_errors.empty()) return burst.response;
+  uint64_t bytes = 1ull << burst.size;
+  uint64_t beat_begin = beat_address(burst, burst.beat) & ~(bytes - 1);
+  uint64_t burst_end = (beat_address(burst, burst.length) & ~(bytes - 1)) + bytes;
+  for (size_t i = 0; i < beat_errors.size(); ++i) {
+    const BeatError& candidate = beat_errors[i];
+    if (candidate.write) continue;
+    bool hit = candidate.beat < 0
+                   ? candidate.address >= beat_begin && candidate.address < beat_begin + bytes
+                   : candidate.beat == burst.beat && candidate.address >= burst.address && candidate.address < burst_end;
+    if (hit) {
+      *error = static_cast<int>(i);
+      return candidate.response;
+    }
+  }
+  return burst.response;
 }
 
 uint64_t AxiMemory::beat_address(const Burst& burst, int beat) const {
@@ -254,17 +293,19 @@ void AxiMemory::drive(Dut* dut) {
     r_valid_ = read_current_ >= 0 && random_.percent(valid_chance);
   }
   dut->axi_r_valid = r_valid_;
+  r_error_ = -1;
   if (read_current_ >= 0) {
     const Burst& burst = reads_[read_current_];
+    r_response_ = read_response(burst, &r_error_);
     uint64_t base = beat_address(burst, burst.beat) & ~15ull;
     for (int word = 0; word < 4; ++word) {
       uint32_t value = 0;
-      if (burst.response < lzp::RespSlvErr)
+      if (r_response_ < lzp::RespSlvErr)
         for (int i = 0; i < 4; ++i) value |= static_cast<uint32_t>(byte(base + 4 * word + i)) << (8 * i);
       dut->axi_r_data[word] = value;
     }
     dut->axi_r_id   = burst.id;
-    dut->axi_r_resp = burst.response;
+    dut->axi_r_resp = r_response_;
     dut->axi_r_last = burst.beat == burst.length;
   } else {
     for (int word = 0; word < 4; ++word) dut->axi_r_data[word] = 0;
@@ -352,6 +393,13 @@ void AxiMemory::finish_write(uint64_t cycle) {
     }
 
     int response = low <= high ? error_for(low, high, true) : lzp::RespOkay;
+    burst.beat_error = -1;
+    if (response < lzp::RespSlvErr && !beat_errors.empty()) {
+      uint64_t bytes = 1ull << burst.size;
+      uint64_t span_end = (beat_address(burst, burst.length) & ~(bytes - 1)) + bytes;
+      burst.beat_error = beat_error_for(burst.address, span_end, true);
+      if (burst.beat_error >= 0) response = beat_errors[burst.beat_error].response;
+    }
     if (check_writes && low < high) {
       bool inside = false;
       for (const auto& range : allowed_writes)
@@ -418,13 +466,21 @@ void AxiMemory::commit(uint64_t cycle) {
     uint64_t end = beat_address(ar_sampled_, ar_sampled_.length) + (1ull << ar_sampled_.size);
     ar_sampled_.response = error_for(ar_sampled_.address, end, false);
     ar_sampled_.due = cycle + read_latency;
+    ar_sampled_.log_index = read_log.size();
     read_log.push_back(ReadRecord{ar_sampled_.address, end, ar_sampled_.id, cycle});
     reads_.push_back(ar_sampled_);
     reads_peak = std::max(reads_peak, reads_.size());
   }
   if (r_fire_) {
     Burst& burst = reads_[read_current_];
+    if (r_error_ >= 0) ++beat_errors[r_error_].given;
+    ReadRecord* record = nullptr;
+    if (burst.log_index < read_log.size() && read_log[burst.log_index].begin == burst.address &&
+        read_log[burst.log_index].id == burst.id)
+      record = &read_log[burst.log_index];
+    if (record) record->response = std::max(record->response, r_response_);
     if (++burst.beat > burst.length) {
+      if (record) record->last_cycle = cycle;
       reads_.erase(reads_.begin() + read_current_);
       read_current_ = -1;
     } else if (interleave) {
@@ -436,6 +492,8 @@ void AxiMemory::commit(uint64_t cycle) {
   if (b_fire_) {
     Burst& burst = responses_[write_current_];
     WriteRecord& record = write_log[burst.log_index];
+    if (burst.beat_error >= 0 && static_cast<size_t>(burst.beat_error) < beat_errors.size())
+      ++beat_errors[burst.beat_error].given;
     record.responded = true;
     record.response_cycle = cycle;
     responses_.erase(responses_.begin() + write_current_);

@@ -127,6 +127,19 @@ struct ErrorRange {
   bool writes;
 };
 
+// One beat of a read burst, or the B response of one write burst, answered
+// with an error while the rest of the traffic is OKAY. A read beat is the one
+// whose 16 bytes hold address, or with beat >= 0 the beat of that index in
+// the burst that holds address. A write burst is the one whose AWADDR and
+// AWLEN span holds address. The error ranges above take precedence.
+struct BeatError {
+  uint64_t address;
+  int response;
+  bool write = false;
+  int beat = -1;
+  uint64_t given = 0;  // R beats or B responses handed over with the error
+};
+
 struct WriteRecord {
   uint64_t begin;
   uint64_t end;
@@ -156,6 +169,8 @@ struct ReadRecord {
   uint64_t end;
   int id;
   uint64_t accept_cycle;
+  uint64_t last_cycle = 0;  // handshake of the last R beat, 0 while outstanding
+  int response = 0;         // worst RRESP of its beats
 };
 
 class AxiMemory {
@@ -168,8 +183,8 @@ class AxiMemory {
   std::vector<uint8_t> read(uint64_t address, size_t length) const;
   void write(uint64_t address, const std::vector<uint8_t>& data);
   const std::map<uint64_t, uint8_t>& engine_bytes() const { return engine_bytes_; }
-  // the response the error ranges give a burst [begin, end)
-  int response_for(uint64_t begin, uint64_t end, bool is_write) const { return error_for(begin, end, is_write); }
+  // the worst response the error ranges and beat errors give a burst [begin, end)
+  int response_for(uint64_t begin, uint64_t end, bool is_write) const;
 
   // settings
   uint32_t read_latency = 10;
@@ -183,6 +198,7 @@ class AxiMemory {
   bool strict_classes = true;   // AxID classes, shapes and outstanding limits
   uint32_t max_job_beats = 6;   // longest operand load or result store, 33 for long-integer jobs
   std::vector<ErrorRange> errors;
+  std::vector<BeatError> beat_errors;
   std::vector<std::pair<uint64_t, uint64_t>> allowed_writes;
   bool check_writes = false;
 
@@ -219,9 +235,12 @@ class AxiMemory {
     int beat = 0;
     int response = 0;
     size_t log_index = 0;
+    int beat_error = -1;  // write burst answered by that beat error
   };
 
   int error_for(uint64_t begin, uint64_t end, bool is_write) const;
+  int beat_error_for(uint64_t begin, uint64_t end, bool is_write) const;  // index, or -1
+  int read_response(const Burst& burst, int* error) const;
   void check_burst(const Burst& burst, const char* channel) const;
   void check_traffic_class(const Burst& burst, bool is_write) const;
   uint64_t beat_address(const Burst& burst, int beat) const;
@@ -248,6 +267,8 @@ class AxiMemory {
   bool ar_ready_ = false;
   bool r_valid_ = false;
   bool b_valid_ = false;
+  int r_response_ = 0;
+  int r_error_ = -1;  // beat error of the R beat on offer
 
   bool aw_fire_ = false;
   bool w_fire_ = false;
