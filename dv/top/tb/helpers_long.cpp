@@ -396,6 +396,79 @@ void check_partial_result(const Bench& bench, const LongRequest& request, uint64
 }
 
 // =============================================================================
+// Bus errors on one beat or one burst
+// =============================================================================
+
+void check_drained(const Bench& bench, const LongSubmitted& job, const WriteRecord& record) {
+  std::string where = "'" + job_name(job) + "'";
+  std::string presented = " when the record write was presented in cycle " + std::to_string(record.present_cycle);
+  for (size_t i = job.reads_from; i < bench.memory.read_log.size(); ++i) {
+    const ReadRecord& read = bench.memory.read_log[i];
+    if (!is_load_of(job, read)) continue;
+    if (read.last_cycle == 0 || read.last_cycle >= record.present_cycle)
+      fail(where + ": load " + range_text(read.begin, read.end) +
+           (read.last_cycle ? " took its last R beat in cycle " + std::to_string(read.last_cycle)
+                            : " had not taken its last R beat") +
+           presented + " (every transaction of the job responds before its record)");
+  }
+  Shapes shapes = shapes_of(job);
+  for (size_t i = job.writes_from; i < bench.memory.write_log.size(); ++i) {
+    const WriteRecord& write = bench.memory.write_log[i];
+    if (write.id != 2) continue;
+    bool ours = job.alone;
+    for (const auto& burst : shapes.store) ours |= overlaps(write_burst(write).first, write_burst(write).second, burst);
+    if (!ours) continue;
+    if (!write.responded || write.response_cycle >= record.present_cycle)
+      fail(where + ": result store at " + hex(write.aw_address) +
+           (write.responded ? " got its B response in cycle " + std::to_string(write.response_cycle)
+                            : " had no B response") +
+           presented + " (every transaction of the job responds before its record)");
+  }
+}
+
+int check_stopped_store(const Bench& bench, const LongSubmitted& job) {
+  std::string where = "'" + job_name(job) + "'";
+  std::vector<const WriteRecord*> stores;
+  uint64_t error_cycle = UINT64_MAX;
+  for (size_t i = job.writes_from; i < bench.memory.write_log.size(); ++i) {
+    const WriteRecord& write = bench.memory.write_log[i];
+    if (write.id != 2) continue;
+    stores.push_back(&write);
+    if (write.responded && write.response >= lzp::RespSlvErr) error_cycle = std::min(error_cycle, write.response_cycle);
+  }
+  std::vector<const WriteBeat*> beats;
+  for (size_t i = job.beats_from; i < bench.memory.write_beats.size(); ++i) {
+    const WriteBeat& beat = bench.memory.write_beats[i];
+    if (beat.id == 2) beats.push_back(&beat);
+    if (beat.id < 0) fail(where + ": a W beat in cycle " + std::to_string(beat.accept_cycle) + " with no AW for it");
+  }
+
+  size_t next = 0;
+  int late = 0;
+  for (const WriteRecord* write : stores) {
+    auto bytes = lzp::store_bytes(write_burst(*write), job.address[3], job.request.lm());
+    for (int beat = 0; beat <= write->aw_len; ++beat, ++next) {
+      if (next >= beats.size()) fail(where + ": fewer W beats than the stores' AWLEN give");
+      uint64_t address = write->aw_address + 16ull * beat;
+      uint16_t allowed = bytes.first < bytes.second ? result_strobe(address, bytes) : 0;
+      uint16_t strobe = beats[next]->strobe;
+      bool after = beats[next]->present_cycle > error_cycle;
+      late += after;
+      if (strobe & ~allowed)
+        fail(where + ": W beat at " + hex(address) + " has WSTRB " + hex(strobe) + ", outside the result strobes " +
+             hex(allowed) + (after ? " after" : " before") + " the store error");
+      if (!after && strobe != allowed)
+        fail(where + ": W beat at " + hex(address) + ", presented before the store error, has WSTRB " + hex(strobe) +
+             ", expected " + hex(allowed));
+    }
+  }
+  if (next != beats.size())
+    fail(where + ": " + std::to_string(beats.size()) + " W beats of ID 2, the stores' AWLEN give " +
+         std::to_string(next));
+  return late;
+}
+
+// =============================================================================
 // Stops and entropy
 // =============================================================================
 

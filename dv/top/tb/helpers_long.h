@@ -102,6 +102,19 @@ uint16_t result_strobe(uint64_t beat_address, const std::pair<uint64_t, uint64_t
 void check_partial_result(const Bench& bench, const LongRequest& request, uint64_t out, uint64_t blinding);
 
 // =============================================================================
+// Bus errors on one beat or one burst
+// =============================================================================
+
+// Every load and store of the job has its last R beat or its B response
+// before the record write is first presented.
+void check_drained(const Bench& bench, const LongSubmitted& job, const WriteRecord& record);
+
+// W beats of a job that a store error stopped. A beat presented up to the
+// first error response carries the result strobes of its beat, and a later
+// one no strobe outside them. Returns the count of the later beats.
+int check_stopped_store(const Bench& bench, const LongSubmitted& job);
+
+// =============================================================================
 // Stops and entropy
 // =============================================================================
 

@@ -553,6 +553,147 @@ LZP_LONG_INT_TEST(modexp_bus_error_33_beats, 3026) {
 }
 
 // =============================================================================
+// Bus errors on one beat or one burst
+// =============================================================================
+
+namespace {
+
+const char* response_name(int response) { return response == lzp::RespSlvErr ? "SLVERR" : "DECERR"; }
+
+// b and m are 17-beat loads at these offsets
+LongRequest pub_2048(Bench& bench, const Place& out) {
+  Bn m = random_modulus(bench, 2048);
+  LongRequest request = long_request(OpModexpPub, FlagInBig, 2048, 17, random_below(bench, m, false), m, word(65537),
+                                     "MODEXP_PUB 2048/17 e = 65537");
+  request.place = {Place::at(5), Place::at(9), Place::at(3), out};
+  return request;
+}
+
+// One beat error placed from the descriptor. The job must end BUS_ERROR, take
+// the error exactly once and drain before its record.
+JobResult run_beat_error(Bench& bench, const LongRequest& request,
+                         const std::function<BeatError(const lzp::Descriptor&)>& place_error, LongSubmitted& job) {
+  uint64_t limit = long_wait_limit(request);
+  long_watchdog(bench, limit);
+  job = submit_long(bench, 0, request,
+                    [&](lzp::Descriptor& descriptor) { bench.memory.beat_errors.push_back(place_error(descriptor)); });
+  uint8_t predicted = bench.pending.back().expected.status;
+  if (predicted != lzp::StBusError)
+    fail("harness: the model predicts " + std::string(lzp::status_name(predicted)) + " for '" + request.what +
+         "', the rule gives BUS_ERROR");
+  JobResult result = bench.wait_job(0, limit);
+  check_long(bench, job, result);
+
+  const BeatError& error = bench.memory.beat_errors.front();
+  if (error.given != 1)
+    fail("'" + request.what + "': the memory gave its error " + std::to_string(error.given) +
+         " times, expected once (the transfer was " + (error.given ? "repeated" : "never issued") + ")");
+  const WriteRecord* record = record_write(bench, 0, job.writes_from);
+  if (!record) fail("harness: no record write of ring 0 for '" + request.what + "'");
+  check_drained(bench, job, *record);
+  bench.memory.beat_errors.clear();
+  std::printf("  %s: record %u, port %llu\n", request.what.c_str(), result.record.cycles,
+              static_cast<unsigned long long>(result.port_cycles()));
+  return result;
+}
+
+// middle beat of a 17-beat load
+void load_beat_error(Bench& bench, int operand, int response, bool by_index) {
+  long_boot(bench);
+  LongRequest pub = pub_2048(bench, Place::at(7));
+  uint32_t ok_count = run_long(bench, 0, pub).record.cycles;
+
+  const int beat = 8;
+  std::string name(1, "bme"[operand]);
+  LongRequest request = fresh_twin(bench, pub, pub.what + ", " + response_name(response) + " on beat " +
+                                                   std::to_string(beat) + " of the 17-beat load of " + name +
+                                                   (by_index ? ", chosen by index" : ", chosen by address"));
+  LongSubmitted job;
+  JobResult result = run_beat_error(
+      bench, request,
+      [&](const lzp::Descriptor& descriptor) {
+        auto bursts = lzp::long_bursts(descriptor.in[operand], request.lm());
+        if (bursts.size() != 1 || bursts.front().second - bursts.front().first != 17 * 16)
+          fail("harness: the load of " + name + " is not one burst of 17 beats");
+        uint64_t first = bursts.front().first;
+        return by_index ? BeatError{first, response, false, beat} : BeatError{first + 16ull * beat + 5, response};
+      },
+      job);
+
+  if (result.record.cycles >= ok_count)
+    fail("'" + request.what + "' took " + std::to_string(result.record.cycles) +
+         " cycles, not below the job's own count of " + std::to_string(ok_count) + " (no product is formed)");
+  for (size_t i = job.beats_from; i < bench.memory.write_beats.size(); ++i)
+    if (bench.memory.write_beats[i].id != 3)
+      fail("'" + request.what + "' sent a W beat of ID " + std::to_string(bench.memory.write_beats[i].id) +
+           " in cycle " + std::to_string(bench.memory.write_beats[i].accept_cycle) + ", only its record may be written");
+  run_long(bench, 0, fresh_twin(bench, pub, pub.what + " after the load error"));
+}
+
+// A 256-byte result is one burst, or two across 4 KiB, so the store has no
+// middle burst. The error goes on the lower burst and then on the upper one.
+// A short write latency and a wait of two cycles for WREADY on every beat
+// make the error arrive while the upper burst's beats are still presented.
+void store_burst_error(Bench& bench, int response) {
+  long_boot(bench);
+  const int below = 137;
+  LongRequest pub = pub_2048(bench, Place::across_page(below));
+  run_long(bench, 0, pub);
+
+  for (bool upper : {false, true}) {
+    LongRequest request =
+        fresh_twin(bench, pub, pub.what + ", out0 across 4 KiB, " + response_name(response) + " on the B of its " +
+                                   (upper ? "upper" : "lower") + " store burst");
+    std::vector<std::pair<uint64_t, uint64_t>> bursts;
+    uint64_t out = 0;
+    LongSubmitted job;
+    bench.memory.write_latency = 1;
+    bench.memory.w_stall = 2;
+    run_beat_error(
+        bench, request,
+        [&](const lzp::Descriptor& descriptor) {
+          out = descriptor.out[0];
+          bursts = lzp::long_bursts(out, request.lm());
+          if (bursts.size() != 2) fail("harness: the store of '" + request.what + "' is not split in two");
+          return BeatError{upper ? bursts[1].first + 16 : out + 16, response, true};
+        },
+        job);
+    bench.memory.write_latency = 10;
+    bench.memory.w_stall = 0;
+    check_partial_result(bench, request, out, 0);
+    int late = check_stopped_store(bench, job);
+
+    // the lower burst goes first and its bytes stay
+    const WriteRecord* lower = nullptr;
+    for (size_t i = job.writes_from; i < bench.memory.write_log.size(); ++i)
+      if (bench.memory.write_log[i].id == 2 && bench.memory.write_log[i].aw_address == bursts[0].first)
+        lower = &bench.memory.write_log[i];
+    bool upper_issued = false;
+    for (size_t i = job.writes_from; i < bench.memory.write_log.size(); ++i)
+      upper_issued |= bench.memory.write_log[i].id == 2 && bench.memory.write_log[i].aw_address == bursts[1].first;
+    std::printf("  %s: lower burst %s, upper burst %s, %d W beats presented after the error\n", request.what.c_str(),
+                lower ? "issued" : "not issued", upper_issued ? "issued" : "not issued", late);
+    if (upper) {
+      if (!lower) fail("'" + request.what + "': the lower store burst was not issued before the failing upper one");
+      if (lower->response != lzp::RespOkay) fail("harness: the lower store burst got an error");
+      Bn value = openssl_mod_exp(request.b, request.e, request.m);
+      auto want = value.bytes(request.lm(), false);
+      auto seen = bench.memory.read(out, below);
+      if (!std::equal(seen.begin(), seen.end(), want.begin()))
+        fail("'" + request.what + "': the bytes of the lower burst, stored before the error, are not the result");
+    }
+    run_long(bench, 0, fresh_twin(bench, pub, pub.what + " after the store error"));
+  }
+}
+
+}  // namespace
+
+LZP_LONG_INT_TEST(modexp_bus_error_beat_slverr, 3051) { load_beat_error(bench, 1, lzp::RespSlvErr, true); }
+LZP_LONG_INT_TEST(modexp_bus_error_beat_decerr, 3052) { load_beat_error(bench, 0, lzp::RespDecErr, false); }
+LZP_LONG_INT_TEST(modexp_bus_error_burst_slverr, 3053) { store_burst_error(bench, lzp::RespSlvErr); }
+LZP_LONG_INT_TEST(modexp_bus_error_burst_decerr, 3054) { store_burst_error(bench, lzp::RespDecErr); }
+
+// =============================================================================
 // Stops during a long product
 // =============================================================================
 
@@ -1270,6 +1411,33 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
   if (made.result.expected.status != lzp::StBusError) fail("self-check: a load error before an even m");
   bench.memory.errors.clear();
 
+  // beat errors in the model's prediction
+  Bn m4 = random_modulus(bench, 2048);
+  struct Beat {
+    int operand;  // 1 m, 3 out0
+    int beat;
+    uint8_t status;
+    const char* what;
+  } beats[] = {{1, 8, lzp::StBusError, "SLVERR on beat 8 of m"},
+               {1, 17, lzp::StOk, "SLVERR on beat 17 of a 17-beat m"},
+               {3, -1, lzp::StBusError, "SLVERR on the store"},
+               {0, -2, lzp::StOk, "SLVERR on a write to b"}};
+  for (const auto& item : beats) {
+    LongRequest request = long_request(OpModexpPub, 0, 2048, 17, word(2), m4, word(65537),
+                                       std::string("self-check beat error, ") + item.what);
+    request.place = {Place::at(5), Place::at(9), Place::at(3), Place::at(7)};
+    MadeUp beat_job = made_up_job(bench, request, 15000, [&](lzp::Descriptor& descriptor) {
+      uint64_t address = item.operand == 3 ? descriptor.out[0] : descriptor.in[item.operand];
+      bool write = item.beat < 0;
+      bench.memory.beat_errors.push_back(
+          BeatError{(address & ~15ull) + 16, lzp::RespSlvErr, write, write ? -1 : item.beat});
+    });
+    bench.memory.beat_errors.clear();
+    if (beat_job.result.expected.status != item.status)
+      fail(std::string("self-check: the model gives ") + lzp::status_name(beat_job.result.expected.status) + " for " +
+           item.what);
+  }
+
   // planted faults
   Bn m3 = random_modulus(bench, 1024);
   auto good = [&](uint8_t flags) {
@@ -1337,6 +1505,55 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
     bench.memory.read_log.push_back(ReadRecord{job.job.address[0] & ~15ull, (job.job.address[0] & ~15ull) + 16, 1, 9});
     check_long(bench, job.job, job.result);
   });
+
+  // drain before the record
+  {
+    MadeUp job = good(0);
+    uint64_t present = 0;
+    for (size_t i = job.job.reads_from; i < bench.memory.read_log.size(); ++i) {
+      bench.memory.read_log[i].last_cycle = bench.memory.read_log[i].accept_cycle + 20;
+      present = std::max(present, bench.memory.read_log[i].last_cycle + 1);
+    }
+    for (size_t i = job.job.writes_from; i < bench.memory.write_log.size(); ++i)
+      present = std::max(present, bench.memory.write_log[i].response_cycle + 1);
+    WriteRecord record{};
+    record.present_cycle = present;
+    check_drained(bench, job.job, record);
+    expect_caught("a record write presented in the cycle of a load's last R beat", [&] {
+      bench.memory.read_log[job.job.reads_from + 1].last_cycle = present;
+      check_drained(bench, job.job, record);
+    });
+    bench.memory.read_log[job.job.reads_from + 1].last_cycle = present - 1;
+    expect_caught("a record write presented before a store's B response", [&] {
+      bench.memory.write_log.back().response_cycle = present + 3;
+      check_drained(bench, job.job, record);
+    });
+  }
+
+  // W beats of a store stopped by an error on its lower burst
+  {
+    MadeUp job = good(0);
+    WriteRecord& lower = bench.memory.write_log[job.job.writes_from];
+    lower.response = lzp::RespSlvErr;
+    size_t upper_beats = job.job.beats_from + lower.aw_len + 1;
+    for (size_t i = upper_beats; i < bench.memory.write_beats.size(); ++i)
+      bench.memory.write_beats[i].present_cycle = lower.response_cycle + 1;
+    check_stopped_store(bench, job.job);
+    uint16_t kept = bench.memory.write_beats[upper_beats].strobe;
+    bench.memory.write_beats[upper_beats].strobe = 0;
+    check_stopped_store(bench, job.job);
+    bench.memory.write_beats[upper_beats].strobe = kept;
+    kept = bench.memory.write_beats.back().strobe;
+    expect_caught("a strobe outside the result after a store error", [&] {
+      bench.memory.write_beats.back().strobe = 0xFFFF;
+      check_stopped_store(bench, job.job);
+    });
+    bench.memory.write_beats.back().strobe = kept;
+    expect_caught("a cleared strobe before the store error", [&] {
+      bench.memory.write_beats[job.job.beats_from].strobe = 0;
+      check_stopped_store(bench, job.job);
+    });
+  }
   bench.memory.read_log.clear();
   bench.memory.write_log.clear();
   bench.memory.write_beats.clear();
