@@ -912,6 +912,13 @@ with the questions on the specification that the cases raise.
    * - ``modexp_bus_error_loads``, ``modexp_bus_error_store``
      - SLVERR and DECERR on each load and the store, whole or on one half of
        a split burst, and the job after.
+   * - ``modexp_bus_error_beat_slverr``, ``modexp_bus_error_beat_decerr``,
+       ``modexp_bus_error_burst_slverr``, ``modexp_bus_error_burst_decerr``
+     - At 2,048 bits, SLVERR and DECERR on one middle beat of a 17-beat
+       load and on the B response of either burst of a store split at
+       4 KiB: BUS_ERROR, no store after a load error, the strobes of the W
+       beats after a store error, every transaction answered before the
+       record, and the job after.
    * - ``modexp_abort_product``, ``modexp_ring_reset_product``,
        ``modexp_rst_ni_product``, ``modexp_halt_product``
      - An abort, a ring reset, ``rst_ni`` and a halt during the products of
@@ -937,7 +944,7 @@ with the questions on the specification that the cases raise.
        ``cycles_pmul_sect163k1`` measured in ``make test-top``.
    * - ``modexp_model_selfcheck``
      - The model against OpenSSL and the rules, and the checks on made-up
-       traffic with ten planted faults. Needs no long-integer RTL.
+       traffic with fourteen planted faults. Needs no long-integer RTL.
    * - ``const_modexp_2048``, ``const_modexp_2048_prime``
      - MODEXP at 2,048 bits, PRIME clear and set, 200 jobs by default in
        ``make test-const-long-int`` and 2 in ``make test-top-long-int``:
