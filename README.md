@@ -272,7 +272,6 @@ listed failure does not fail CI. One case is listed there now
 | A full `.ci/run` takes 75 minutes, against the limit of 40 | the run of commit 91da540 in a clean clone with an empty HOME took 4,476 s on the 8-core machine, with two to four single long-integer cases running beside it, and failed only in `test-host` (VERSION, corrected since) and the coverage report that depends on it (1,394,343 checks passed). The release run took 3,420 s on an idle machine. The long-integer cases of CI add about 2,000 to 2,800 CPU seconds and their coverage runs about 1,000 more, an estimate from the cases' cycle counts. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`; running them once, under Verilator with coverage, is the change planned for this and is not made |
 | The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
 | The testbench's status cover points stop at status 14 | OPERAND_INVALID and LENGTH_ERROR are checked by the cases but counted by no cover point, and no cover point counts the long opcodes |
-| The memory model answers a whole burst with one response | no case gives one bad beat among good ones in a long burst; `modexp_bus_error_33_beats` puts the error on the last beat |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
 | `lzp_bn` looks up the tags of a span by 155 reads of the 512-bit tag vector at variable indices | the synthesis tool attributes about 5 % of the top's gates to that function; a range mask would be smaller. Its span port is tied off at the top, so `lzp_dma` does not use it (see the row on long stores) |
 | The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
