@@ -10,7 +10,7 @@ timeout 540
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS lzp_pkg.sv lzp_gfpmul_mul64.sv lzp_gfpmul_mullo.sv lzp_gfpmul_final.sv lzp_gfpmul_long.sv lzp_gfpmul.sv mutant_m30_fv.sv --top mutant_m30_fv
+read_slang -D SYNTHESIS lzp_pkg.sv lzp_gfpmul_mul64.sv lzp_gfpmul_mullo.sv lzp_gfpmul_final.sv lzp_gfpmul_long_pkg.sv lzp_gfpmul_long_context.sv lzp_gfpmul_long_lanes.sv lzp_gfpmul_long_acc.sv lzp_gfpmul_long_digit.sv lzp_gfpmul_long_final.sv lzp_gfpmul_long.sv lzp_gfpmul.sv mutant_m30_fv.sv --top mutant_m30_fv
 prep -top mutant_m30_fv
 flatten
 opt_clean
@@ -20,6 +20,12 @@ opt_clean
 ../rtl/lzp_gfpmul_mul64.sv
 ../rtl/lzp_gfpmul_mullo.sv
 ../rtl/lzp_gfpmul_final.sv
+../rtl/lzp_gfpmul_long_pkg.sv
+../rtl/lzp_gfpmul_long_context.sv
+../rtl/lzp_gfpmul_long_lanes.sv
+../rtl/lzp_gfpmul_long_acc.sv
+../rtl/lzp_gfpmul_long_digit.sv
+../rtl/lzp_gfpmul_long_final.sv
 ../rtl/lzp_gfpmul_long.sv
 ../rtl/lzp_gfpmul.sv
 mutant_m30_fv.sv

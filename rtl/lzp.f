@@ -13,6 +13,12 @@ rtl/lzp_gfpmul_array.sv
 rtl/lzp_gfpmul_mul64.sv
 rtl/lzp_gfpmul_mullo.sv
 rtl/lzp_gfpmul_final.sv
+rtl/lzp_gfpmul_long_pkg.sv
+rtl/lzp_gfpmul_long_context.sv
+rtl/lzp_gfpmul_long_lanes.sv
+rtl/lzp_gfpmul_long_acc.sv
+rtl/lzp_gfpmul_long_digit.sv
+rtl/lzp_gfpmul_long_final.sv
 rtl/lzp_gfpmul_long.sv
 rtl/lzp_gfpmul.sv
 rtl/lzp_alu_blocksum.sv

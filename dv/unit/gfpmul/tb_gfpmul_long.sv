@@ -99,14 +99,16 @@ module tb_gfpmul_long
   always_comb begin
     scrubbed_o = 1'b1;
     for (int x = 0; x < 2; x++) begin
-      if (u_dut.u_long.ctx_n0inv_q[x] != '0 || u_dut.u_long.ctx_secret_q[x]) scrubbed_o = 1'b0;
+      if (u_dut.u_long.u_digit.ctx_n0inv_q[x] != '0) scrubbed_o = 1'b0;
+      if (u_dut.u_long.u_context.ctx_secret_q[x]) scrubbed_o = 1'b0;
     end
     for (int c = 0; c < LongMaxWords * WordWidth / LongChunkWidth; c++) begin
-      if (u_dut.u_long.modulus_q[c] != '0) scrubbed_o = 1'b0;
+      if (u_dut.u_long.u_context.modulus_q[c] != '0) scrubbed_o = 1'b0;
     end
     for (int b = 0; b < 2; b++) begin
       for (int g = 0; g < LongMaxWords + 2 * LongChunkWidth / WordWidth; g++) begin
-        if (u_dut.u_long.v_q[b][g] != '0 || u_dut.u_long.kin_q[b][g] != '0) scrubbed_o = 1'b0;
+        if (u_dut.u_long.u_acc.v_q[b][g] != '0) scrubbed_o = 1'b0;
+        if (u_dut.u_long.u_acc.kin_q[b][g] != '0) scrubbed_o = 1'b0;
       end
     end
   end

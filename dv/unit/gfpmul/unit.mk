@@ -8,6 +8,12 @@ GFPMUL_RTL   := rtl/lzp_pkg.sv \
                 rtl/lzp_gfpmul_mul64.sv \
                 rtl/lzp_gfpmul_mullo.sv \
                 rtl/lzp_gfpmul_final.sv \
+                rtl/lzp_gfpmul_long_pkg.sv \
+                rtl/lzp_gfpmul_long_context.sv \
+                rtl/lzp_gfpmul_long_lanes.sv \
+                rtl/lzp_gfpmul_long_acc.sv \
+                rtl/lzp_gfpmul_long_digit.sv \
+                rtl/lzp_gfpmul_long_final.sv \
                 rtl/lzp_gfpmul_long.sv \
                 rtl/lzp_gfpmul.sv \
                 dv/unit/gfpmul/tb_gfpmul.sv
