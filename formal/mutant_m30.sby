@@ -10,13 +10,14 @@ timeout 540
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS lzp_pkg.sv lzp_gfpmul_mul64.sv lzp_gfpmul_mullo.sv lzp_gfpmul_final.sv lzp_gfpmul_long_pkg.sv lzp_gfpmul_long_context.sv lzp_gfpmul_long_lanes.sv lzp_gfpmul_long_acc.sv lzp_gfpmul_long_digit.sv lzp_gfpmul_long_final.sv lzp_gfpmul_long.sv lzp_gfpmul.sv mutant_m30_fv.sv --top mutant_m30_fv
+read_slang -D SYNTHESIS lzp_pkg.sv lzp_gfpmul_array.sv lzp_gfpmul_mul64.sv lzp_gfpmul_mullo.sv lzp_gfpmul_final.sv lzp_gfpmul_long_pkg.sv lzp_gfpmul_long_context.sv lzp_gfpmul_long_lanes.sv lzp_gfpmul_long_acc.sv lzp_gfpmul_long_digit.sv lzp_gfpmul_long_final.sv lzp_gfpmul_long.sv lzp_gfpmul.sv mutant_m30_fv.sv --top mutant_m30_fv
 prep -top mutant_m30_fv
 flatten
 opt_clean
 
 [files]
 ../rtl/lzp_pkg.sv
+../rtl/lzp_gfpmul_array.sv
 ../rtl/lzp_gfpmul_mul64.sv
 ../rtl/lzp_gfpmul_mullo.sv
 ../rtl/lzp_gfpmul_final.sv
