@@ -419,7 +419,11 @@ Unit                Change
                     in-order queue of long instructions
 ``lzp_gfpmul``      long mode (``lzp_gfpmul_long``): CIOS products of s = 4 to 64
                     words, plain products, 4,096-bit modulus buffer with two
-                    contexts
+                    contexts (``lzp_gfpmul_long_context``), fetch sequencer and
+                    row stages (``lzp_gfpmul_long_lanes``), accumulator banks
+                    (``lzp_gfpmul_long_acc``), quotient digit
+                    (``lzp_gfpmul_long_digit``) and final pass
+                    (``lzp_gfpmul_long_final``)
 ``lzp_seq``         long microinstructions and their issue rules, length
                     registers per context (``lzp_seq_length``), length check at
                     admission, ROM group of the two programs
