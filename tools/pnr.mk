@@ -26,6 +26,7 @@ pnr-synth-%:
 PNR_RESULTS = $(PNR_BUILD)/$*/flow/results/asap7/$*/base
 pnr-flow-%: pnr-synth-%
 	rm -rf $(PNR_BUILD)/$*/flow
+	rm -f $(addprefix $(PNR_BUILD)/$*/eq/,exit seconds run.log eq.log report.json x_dont_care)
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_BUILD)/$*/syn/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	cp pnr/lzp_pnr.sdc $(PNR_RESULTS)/1_2_yosys.sdc
@@ -42,9 +43,12 @@ pnr-flow-%: pnr-synth-%
 # Routed netlist against the RTL; only exit 0 passes. Where the reference
 # holds an x (a read past the end of a vector, say), the netlist may take any
 # value there, as synthesis did, so the job gets golden_x: dont_care and
-# the report reads the marker file x_dont_care.
+# the report reads the marker file x_dont_care. The results of an earlier
+# proof are removed first, and again by a new layout, so that the report
+# never reads the pass of another netlist.
 pnr-eq-%:
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
+	rm -f $(addprefix $(PNR_BUILD)/$*/eq/,exit seconds run.log eq.log report.json x_dont_care)
 	$(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(SYN_LIBS)) -D SYNTHESIS \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v --findings $(PNR_BUILD)/$*/eq/in/findings.txt \
 	  $(PNR_RTL_FILES) > $(PNR_BUILD)/$*/eq/ref.log 2>&1 \
