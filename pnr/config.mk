@@ -51,6 +51,13 @@ export HOLD_SLACK_MARGIN   = 10
 export SETUP_SLACK_MARGIN  = 0
 export TNS_END_PERCENT     = 100
 
+# On the flat clock tree of the top a RAM macro's clock pin can lead its
+# capture registers by over 200 ps, and the routed wires took 12.5 ps from
+# the margin that repair had left there. The top is repaired to 30 ps.
+ifeq ($(PNR_UNIT),top)
+export HOLD_SLACK_MARGIN   = 30
+endif
+
 # No static IR drop analysis, which the pass criteria do not include
 export PWR_NETS_VOLTAGES   =
 export GND_NETS_VOLTAGES   =

@@ -3,6 +3,7 @@
 # report.py : figures of every laid-out unit and of the top
 # =============================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -70,6 +71,34 @@ def merged_gds(results, logs):
     return gds.stat().st_size, sorted(set(EMPTY_CELL.findall(log)))
 
 
+# The proof counts only where its report and exit code agree on a pass, and
+# only for the netlist that the flow routed last.
+def proof(folder, routed):
+    report_path = folder / "report.json"
+    if not report_path.is_file():
+        return "missing", float("nan"), f"{report_path} is missing"
+    try:
+        report = json.loads(report_path.read_text())
+        verdict = report["verdict"]
+        exit_code = int(report["exit_code"])
+        wall = float(report["resources"]["wall_s"])
+    except (ValueError, KeyError, TypeError) as error:
+        return "missing", float("nan"), f"{report_path} is not read: {error}"
+
+    exit_path = folder / "exit"
+    if not exit_path.is_file() or read(exit_path).strip() != str(exit_code):
+        return "fail", wall, f"{exit_path} does not hold the report's exit code {exit_code}"
+    proved = folder / "in" / "net.v"
+    if not proved.is_file() or not routed.is_file() or proved.read_bytes() != routed.read_bytes():
+        return "fail", wall, f"{proved} is not the routed netlist {routed}"
+
+    seconds = elapsed(folder / "seconds") if (folder / "seconds").is_file() else wall
+    if verdict != "EQUIVALENT" or exit_code != 0:
+        return "fail", seconds, f"{report_path}: {verdict}, exit {exit_code}: {report.get('why', '')}"
+    marked = (folder / "x_dont_care").is_file()
+    return ("pass x" if marked else "pass"), seconds, f"{report_path}: {verdict}, exit 0"
+
+
 def unit_row(build, unit, with_gds):
     base = build / unit / "flow"
     results = base / "results" / "asap7" / unit / "base"
@@ -85,13 +114,7 @@ def unit_row(build, unit, with_gds):
         raise Missing(f"{unit}: the router counted {drc} violations, its report lists {drc_entries}")
     seconds = elapsed(base / "seconds")
 
-    eq_exit = build / unit / "eq" / "exit"
-    equivalence = "pass" if eq_exit.is_file() and read(eq_exit).strip() == "0" else "fail"
-    if not eq_exit.is_file():
-        equivalence = "not run"
-    if equivalence == "pass" and (build / unit / "eq" / "x_dont_care").is_file():
-        equivalence = "pass x"
-    eq_seconds = elapsed(build / unit / "eq" / "seconds") if eq_exit.is_file() else float("nan")
+    equivalence, eq_seconds, eq_note = proof(build / unit / "eq", results / "6_final.v")
 
     row = {
         "unit": unit,
@@ -105,6 +128,7 @@ def unit_row(build, unit, with_gds):
         "eq": equivalence,
         "minutes": seconds / 60,
         "eq seconds": eq_seconds,
+        "eq note": eq_note,
         "gds": merged_gds(results, logs) if with_gds else None,
     }
     for corner in CORNERS:
@@ -152,6 +176,7 @@ def main():
         if not passes(row):
             failed += 1
         print(line)
+        print(f"{'':<10}equivalence {row['eq note']}")
         if row["gds"] is not None:
             size, empty = row["gds"]
             print(f"{'':<10}merged GDS {size / 2**20:.1f} MiB, empty macros: {' '.join(empty) or 'none'}")
