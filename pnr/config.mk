@@ -38,6 +38,12 @@ export CORE_UTILIZATION    = 18
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The random unit's long-integer port gave it 3,034 port pins, more than
+# every second track of its die's edge holds, so its pins take every track.
+ifeq ($(PNR_UNIT),rand)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The whole block carries the operand buses between the register file and
 # the datapath units. At 45 % and a density of 0.60 its global route was
 # left short of tracks, so the top gets a larger die and a sparser placement.
