@@ -13,7 +13,7 @@ Flow
 
 The design is laid out in two ways. Each unit instantiated in ``lzp_top`` is
 synthesized on its own and laid out at full size, and ``lzp_top`` is
-synthesized and laid out flat as one block with its 32 RAM macros. Every run
+synthesized and laid out flat as one block with its 34 RAM macros. Every run
 places and routes under the stock OpenROAD-flow-scripts for ASAP7, with the
 synthesized netlist in place of the flow's own synthesis. Units and top are
 built from one config (``pnr/config.mk``) and one set of constraints
@@ -54,25 +54,46 @@ Units and Sizes
 Every unit is laid out at full size (``OperandWidth`` 576,
 ``Gf2ChunkWidth`` 192). The units are given in the table below, with the
 cell count of the synthesis step of ``make pnr-unit-U`` (``make pnr-top``
-for the top) at the slow corner.
+for the top) at the slow corner and the commit whose RTL was synthesized.
+Commit 8479626 holds the RTL of release 1.0.0, and commit 3a70de1 that of the
+long-integer stage.
 
-============  ==================  ==========  =====================================
-Unit          Top                 Synthesis   Macros
-============  ==================  ==========  =====================================
-host          ``lzp_host``        37,352      none
-dma           ``lzp_dma``         28,842      none
-keystore      ``lzp_keystore``    9,654       three ``fakeram7_64x256``
-curvetab      ``lzp_curvetab``    20,798      three ``fakeram7_256x256``
-seq           ``lzp_seq``         25,829      none
-rf            ``lzp_rf``          3,801       26 ``fakeregfile_32x46``
-alu           ``lzp_alu``         34,440      none
-rand          ``lzp_rand``        13,012      none
-inv           ``lzp_inv``         55,013      none
-gfpmul        ``lzp_gfpmul``      109,908     none
-gf2mul        ``lzp_gf2mul``      189,219     none
-bn            ``lzp_bn``          46,810      two ``fakeram7_256x256``
-top           ``lzp_top``         521,183     all 32 of the above but bn's
-============  ==================  ==========  =====================================
+============  ==================  ==========  =======  =====================================
+Unit          Top                 Synthesis   RTL      Macros
+============  ==================  ==========  =======  =====================================
+host          ``lzp_host``        37,321      3a70de1  none
+dma           ``lzp_dma``         38,416      3a70de1  none
+keystore      ``lzp_keystore``    9,654       8479626  three ``fakeram7_64x256``
+curvetab      ``lzp_curvetab``    20,798      8479626  three ``fakeram7_256x256``
+seq           ``lzp_seq``         27,071      3a70de1  none
+rf            ``lzp_rf``          3,801       8479626  26 ``fakeregfile_32x46``
+alu           ``lzp_alu``         34,440      8479626  none
+rand          ``lzp_rand``        13,291      3a70de1  none
+inv           ``lzp_inv``         55,013      8479626  none
+gfpmul        ``lzp_gfpmul``      218,640     3a70de1  none
+gf2mul        ``lzp_gf2mul``      189,219     8479626  none
+bn            ``lzp_bn``          47,809      3a70de1  two ``fakeram7_256x256``
+top           ``lzp_top``         521,183     8479626  all 32 of the above but bn's
+============  ==================  ==========  =======  =====================================
+
+The RTL files of keystore, curvetab, rf, alu, inv and gf2mul are the same in
+both commits. Only the package around them has grown, by the types and
+constants of the long-integer path. The top of commit 3a70de1 holds
+``lzp_bn`` and so 34 macros, and it has not been synthesized by
+``make pnr-top``.
+
+Synthesis of the whole design alone (``make synth``) on the RTL of commit
+3a70de1 gives the figures in the table below, from the synthesis tool's own
+estimate of the layout at the slow corner.
+
+==============================  ===========================================
+Figure                          ``make synth``, RTL 3a70de1
+==============================  ===========================================
+Cells                           663,261, 91,636 of them registers
+Cell area                       112,097 um2
+Setup slack at 2,604 ps         94 ps, on a path inside ``lzp_alu``
+Run time                        257 s in 2.4 GiB
+==============================  ===========================================
 
 Constraints
 ===========
@@ -107,7 +128,8 @@ Layout Settings
 ===============
 
 The settings of the units are given in the table below. The top differs in
-core utilization and placement density only (section Whole Block).
+core utilization, placement density and hold margin only (section Whole
+Block).
 
 ==========================  =====================================================
 Setting                     Value
@@ -119,12 +141,14 @@ Macros                      ``fakeregfile_32x46``, ``fakeram7_256x256`` and
 Macro placement             the flow's macro placer, halo 2 um by 2 um
 Core utilization            45 %, aspect ratio 1, margin 2 um
 Placement density           0.60
-Hold margin                 10 ps
+Hold margin                 10 ps (30 ps in the whole block)
 Final timing                parasitics extracted from the routed wires
 ==========================  =====================================================
 
 The sequencer has 9,752 port pins, more than the edge of a die sized by its
-cells can hold, so its die is sized for the pins at 18 % utilization.
+cells can hold, so its die is sized for the pins at 18 % utilization. The
+random unit's 3,034 port pins exceed every second track of its die's edge,
+so they are placed on every track and its die stays sized by its cells.
 
 A layout passes when every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at either corner, and the
@@ -134,78 +158,100 @@ Results
 =======
 
 The figures of each unit are given in the table below, as printed by
-``pnr/report.py``, which ``make pnr-report`` runs. Cells and area are those of the routed unit without fill
-and tap cells, hold buffers and macros included. Slack is the unit's worst
-slack in ps at each corner, after extraction of the routed wires. The total
-negative slack was 0 for setup and hold at both corners in every unit, and
-no unit has a DRC violation or an unrouted net. Time is the wall time of the
-layout and of the proof, on a shared 8-core machine that was running
-simulations at the same time.
+``pnr/report.py``, which ``make pnr-report`` runs. Cells and area are those
+of the routed unit without fill and tap cells, hold buffers and macros
+included. Slack is the unit's worst slack in ps at each corner, after
+extraction of the routed wires. The total negative slack was 0 for setup and
+hold at both corners in every unit, and no unit has a DRC violation or an
+unrouted net.
 
-==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
-Unit        Cells    Area um2  Setup WC   Hold WC   Setup BC   Hold BC   Equivalence  Layout  Proof
-==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
-rf          8,820    3,580     382.3      59.8      695.7      5.5       pass         2.1 m   5 s
-keystore    14,837   6,394     419.3      46.4      708.7      9.2       pass x       2.4 m   9 s
-curvetab    31,821   12,408    240.7      40.2      665.9      8.7       pass x       2.6 m   19 s
-host        49,269   6,584     258.9      58.6      693.6      8.1       pass x       3.4 m   116 s
-dma         40,847   5,005     174.9      41.7      688.7      9.1       pass x       3.1 m   140 s
-seq         42,865   5,001     56.7       35.5      571.2      8.5       pass x       3.6 m   56 s
-alu         46,340   5,656     192.6      73.6      1,398.8    8.6       pass         3.9 m   39 s
-rand        21,556   2,671     160.8      53.0      930.1      8.0       pass x       2.8 m   12 s
-inv         65,163   7,823     275.1      64.5      1,225.2    8.7       pass x       4.1 m   81 s
-gfpmul      147,355  19,728    178.5      69.8      785.1      9.6       pass         8.1 m   187 s
-gf2mul      243,374  27,530    133.1      29.4      867.0      1.3       pass         39.0 m  1,281 s
-bn          62,619   13,554    164.9      69.1      582.5      9.3       pass x       8.6 m   193 s
-==========  =======  ========  =========  ========  =========  ========  ===========  ======  ======
+==========  =======  =======  ========  =========  ========  =========  ========  ===========
+Unit        RTL      Cells    Area um2  Setup WC   Hold WC   Setup BC   Hold BC   Equivalence
+==========  =======  =======  ========  =========  ========  =========  ========  ===========
+rf          8479626  8,820    3,580     382.3      59.8      695.7      5.5       pass
+keystore    8479626  14,837   6,394     419.3      46.4      708.7      9.2       pass x
+curvetab    8479626  31,821   12,408    240.7      40.2      665.9      8.7       pass x
+host        3a70de1  48,915   6,548     198.4      64.1      670.6      8.5       pass x
+dma         3a70de1  52,968   6,601     231.7      41.5      609.5      8.5       pass x
+seq         3a70de1  44,785   5,174     190.2      38.6      626.5      8.7       pass x
+alu         8479626  46,340   5,656     192.6      73.6      1,398.8    8.6       pass
+rand        3a70de1  22,278   2,718     57.4       58.5      923.4      7.8       pass x
+inv         8479626  65,163   7,823     275.1      64.5      1,225.2    8.7       pass x
+gfpmul      3a70de1  284,582  36,318    185.2      25.5      751.2      6.8       pass x
+gf2mul      8479626  243,374  27,530    133.1      29.4      867.0      1.3       pass
+bn          3a70de1  63,587   13,656    202.7      42.5      796.0      7.5       pass x
+==========  =======  =======  ========  =========  ========  =========  ========  ===========
 
-Every unit passes at 2,604 ps. Layout adds 5,000 to 54,000 cells to each
-unit, hold buffers among them (25,529 of the 37,447 added cells in gfpmul
+Every unit passes at 2,604 ps. Layout adds 5,000 to 66,000 cells to each
+unit, hold buffers among them (34,078 of the 65,942 added cells in gfpmul
 and 12,643 of the 54,155 in gf2mul, as the flow's logs count them).
 
-The rows come from two runs on the same RTL. The rows of rf, keystore,
-curvetab, host, alu and rand are those of a ``make -j3 pnr`` run, whose RTL
-of these six units has not changed since. The rows of dma, seq, inv, gfpmul
-and gf2mul were laid out one unit at a time by ``make pnr-unit-U``, gf2mul
-with ``PNR_CORES=4`` and the other four with ``PNR_CORES=2`` beside the
-top's layout. The first proof of gf2mul was stopped after 6 minutes to free
-its cores, and its second, with 2 threads, is the one in the table.
+The runs behind the rows are listed in the table below, with the wall time
+of the layout and of the proof. Every run was made on a shared 8-core machine
+that was running simulations at the same time, so the times are longer than
+those of an idle machine.
 
-The row of bn, the long-integer unit, was laid out by ``make pnr-unit-bn``
-with ``PNR_CORES=2`` on the RTL of the first long-integer stage, before the
-one-branch input checks of the sequencer and the scrub of the multiplier's
-long mode. The other eleven rows are those of release 1.0.0. Since then
-gfpmul has gained its long mode (218,640 cells after ``make synth-unit``,
-against 109,908), and dma, seq and rand their long-integer parts. These four
-units and the whole block have not been laid out again.
+==========  =======  ===========================  ==========  ======  ======
+Unit        RTL      Target                       Cores       Layout  Proof
+==========  =======  ===========================  ==========  ======  ======
+rf          8479626  ``make -j3 pnr``             not kept    2.1 m   5 s
+keystore    8479626  ``make -j3 pnr``             not kept    2.4 m   9 s
+curvetab    8479626  ``make -j3 pnr``             not kept    2.6 m   19 s
+host        3a70de1  ``make pnr-unit-host``       2           3.4 m   55 s
+dma         3a70de1  ``make pnr-unit-dma``        2           8.4 m   79 s
+seq         3a70de1  ``make pnr-unit-seq``        2           7.3 m   253 s
+alu         8479626  ``make -j3 pnr``             not kept    3.9 m   39 s
+rand        3a70de1  ``make pnr-unit-rand``       2           3.4 m   20 s
+inv         8479626  ``make pnr-unit-inv``        2           4.1 m   81 s
+gfpmul      3a70de1  ``make pnr-unit-gfpmul``     2           32.9 m  683 s
+gf2mul      8479626  ``make pnr-unit-gf2mul``     4           39.0 m  1,281 s
+bn          3a70de1  ``make pnr-unit-bn``         2           4.4 m   70 s
+==========  =======  ===========================  ==========  ======  ======
+
+The six units of commit 3a70de1 were laid out at most two at a time. The RTL
+of each had changed since its last layout, that of the host unit only in the
+package constant that it reads (``VERSION``). The first layout of rand stopped
+at pin placement, because its new long-integer port left more pins than
+every second track of the edge holds, and the second, with the pin setting
+of section Layout Settings, is the one in the table. The first proof of
+gf2mul was stopped after 6 minutes to free its cores, and its second, with 2
+threads, is the one in the table.
+
+The rows of commit 8479626 are those of release 1.0.0, and the number of
+cores of its ``make -j3 pnr`` run was not kept. These six units have not been
+laid out again on the RTL of commit 3a70de1, where their RTL files are
+unchanged.
 
 Whole Block
 ===========
 
 The whole block is ``lzp_top`` synthesized flat and laid out flat by
-``make pnr-top``, with the 32 RAM macros placed by the flow's macro placer.
-Its settings differ from a unit's in two values only, given in the table
-below, because the operand buses between the register file and the datapath
-units need more room for wires than any unit alone.
+``make pnr-top``, with its RAM macros placed by the flow's macro placer. Its
+settings differ from a unit's in the three values given in the table below.
+The operand buses between the register file and the datapath units need more
+room for wires than any unit alone, and the hold margin covers the skew of
+the flat clock tree between the macros and the registers that capture their
+read data.
 
-==========================  ==============  ==============
-Setting                     First attempt   Second attempt
-==========================  ==============  ==============
-Core utilization            45 %            30 %
-Placement density           0.60            0.45
-==========================  ==============  ==============
+==========================  ==============  ==============  =================
+Setting                     First attempt   Second attempt  ``pnr/config.mk``
+==========================  ==============  ==============  =================
+Core utilization            45 %            30 %            30 %
+Placement density           0.60            0.45            0.45
+Hold margin                 10 ps           10 ps           30 ps
+==========================  ==============  ==============  =================
 
-The first attempt (die 443 um by 443 um) met setup after clock tree
-synthesis, with 69.8 ps to spare at WC, but its global route was still
-short of tracks on 285 gcell edges after 30 rounds, and on 469 after the
-last-resort rounds that followed. It was stopped there after 18 minutes of
-global routing. The second attempt, with the settings now in ``pnr/config.mk``,
-routed. Its figures are given in the table below, as printed by
-``make pnr-report-top``. The run is that of commit 8479626, whose RTL is
-that of the unit rows of dma and seq above.
+The whole block has been laid out only on the RTL of commit 8479626, without
+``lzp_bn`` and with 32 macros, in two attempts by ``make pnr-top``. The first
+attempt (die 443 um by 443 um) met setup after clock tree synthesis, with
+69.8 ps to spare at WC, but its global route was still short of tracks on
+285 gcell edges after 30 rounds, and on 469 after the last-resort rounds that
+followed. It was stopped there after 18 minutes of global routing. The second
+attempt routed. Its figures are given in the table below, as printed by
+``make pnr-report-top``.
 
 ==============================  ===========================================
-Figure                          Second attempt
+Figure                          Second attempt, RTL 8479626, ``make pnr-top``
 ==============================  ===========================================
 Die                             541.9 um by 541.9 um (293,610 um2)
 Cells                           668,118, the 32 macros and 65,050 hold
@@ -222,7 +268,6 @@ Equivalence                     reported as passing by the run, whose
                                 log was not kept, so the result is
                                 unconfirmed
 Layout time                     32.7 minutes with ``PNR_CORES=4``
-                                (``make pnr-top``)
 ==============================  ===========================================
 
 The second attempt misses at one endpoint, by 2.5 ps of hold at WC, so the
@@ -231,8 +276,16 @@ whole block does not pass. The failing path runs from the read data of a
 ``u_keystore.rsp_q[205]``. The macro's clock pin is reached 212 ps before the
 register's clock pin, and the path has a single AO32 gate. The keystore
 passes alone (46.4 ps of hold at WC), so the miss comes from the skew of the
-flat clock tree between macros and registers. No third attempt was run, and
-no repair was made after routing.
+flat clock tree between macros and registers. Repair had aimed at 10 ps on
+the wires estimated from the global route, and the routed wires took 12.5 ps
+of it. The hold margin of the top is therefore 30 ps in ``pnr/config.mk``.
+The units keep 10 ps, because each of them meets hold alone.
+
+The whole block has not been laid out on the RTL of commit 3a70de1, so the
+30 ps margin has not been tried. The run was held back while another
+measurement used the machine's memory, and that measurement had not ended
+when the time set aside for the run was over. The figures of the whole
+design on that RTL are those of ``make synth`` in section Units and Sizes.
 
 Equivalence
 ===========
@@ -243,6 +296,12 @@ and the inner stages of synthesis as hints. The macros are compared at their
 pins. Only a proof that ends with exit code 0 counts as a pass. The proof
 takes each power-up state of the netlist as one of the RTL's, so states that
 the RTL reaches only through reset are not compared before reset.
+
+Each proof leaves its report (``report.json``), its log and its exit code in
+``build/pnr/U/eq``, and a new layout or proof of the unit removes them first.
+``pnr/report.py`` reads the report and fails the unit where the report is
+missing or cannot be read, where its verdict or exit code is not a pass, or
+where the netlist it proved is not the routed netlist of the last layout.
 
 Where the reference holds an unknown value, such as a read past the end of a
 vector or an ``'x`` default, its findings name it and the proof takes that
@@ -273,8 +332,8 @@ Test                     Check                                               Res
                          with random initial values
 =======================  ==================================================  ===========================
 
-Both tests were run by ``make gate`` on the netlist of the RTL laid out
-above, on a machine that ran eight simulations beside them, so the times are
+Both tests were run by ``make gate`` on the netlist of commit 8479626, on a
+machine that ran eight simulations beside them, so the times are
 longer than those of an idle machine. A probe of the reset test with the reset held high from the start
 failed at every check, so the test does see unknown outputs.
 
@@ -283,11 +342,16 @@ Limits
 
 The following checks were not run or hold only in part:
 
-* The whole block misses hold at WC by 2.5 ps at one endpoint (section
-  Whole Block).
+* The whole block has not been laid out on the RTL of commit 3a70de1, with
+  ``lzp_bn`` and 34 macros. Its last layout, on commit 8479626, misses hold
+  at WC by 2.5 ps at one endpoint (section Whole Block).
 * The equivalence proof of the whole block ran once, on the routed netlist
-  of the second attempt. Its pass is taken from the run's printed result,
+  of commit 8479626. Its pass is taken from the run's printed result,
   because the run's folder was not kept, and its time is not known.
+* The rows of keystore, curvetab, rf, alu, inv and gf2mul are those of
+  commit 8479626, and those units have not been laid out on commit 3a70de1.
+* The gate-level tests ran on the synthesized netlist of commit 8479626, not
+  on that of commit 3a70de1.
 * The units are checked with the port delays of the constraints only. In the
   whole block the paths between units are timed in full.
 * The routed netlists are proved equal to the RTL but are not simulated.
