@@ -38,6 +38,12 @@ export CORE_UTILIZATION    = 18
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The random unit's long-integer port gave it 3,034 port pins, more than
+# every second track of its die's edge holds, so its pins take every track.
+ifeq ($(PNR_UNIT),rand)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The whole block carries the operand buses between the register file and
 # the datapath units. At 45 % and a density of 0.60 its global route was
 # left short of tracks, so the top gets a larger die and a sparser placement.
@@ -50,6 +56,13 @@ endif
 export HOLD_SLACK_MARGIN   = 10
 export SETUP_SLACK_MARGIN  = 0
 export TNS_END_PERCENT     = 100
+
+# On the flat clock tree of the top a RAM macro's clock pin can lead its
+# capture registers by over 200 ps, and the routed wires took 12.5 ps from
+# the margin that repair had left there. The top is repaired to 30 ps.
+ifeq ($(PNR_UNIT),top)
+export HOLD_SLACK_MARGIN   = 30
+endif
 
 # No static IR drop analysis, which the pass criteria do not include
 export PWR_NETS_VOLTAGES   =
