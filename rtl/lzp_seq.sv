@@ -90,8 +90,7 @@ module lzp_seq
   input  logic        bn_idle_i,
   output logic        bn_flush_o,
   output logic        bn_scrub_o,
-  input  logic        bn_scrub_busy_i,
-  input  logic        bn_error_i
+  input  logic        bn_scrub_busy_i
 );
 
   // ===========================================================================
@@ -155,8 +154,7 @@ module lzp_seq
     .bn_idle_i        (bn_idle_i),
     .bn_flush_o       (bn_flush_o),
     .bn_scrub_o       (bn_scrub_o),
-    .bn_scrub_busy_i  (bn_scrub_busy_i),
-    .bn_error_i       (bn_error_i)
+    .bn_scrub_busy_i  (bn_scrub_busy_i)
   );
 
   // ===========================================================================

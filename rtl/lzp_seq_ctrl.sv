@@ -67,8 +67,7 @@ module lzp_seq_ctrl
   input  logic bn_idle_i,
   output logic bn_flush_o,
   output logic bn_scrub_o,
-  input  logic bn_scrub_busy_i,
-  input  logic bn_error_i
+  input  logic bn_scrub_busy_i
 );
 
   localparam int unsigned SettleCycles = 3;
@@ -122,30 +121,24 @@ module lzp_seq_ctrl
   logic              names_slot;
 
   // Bus error and entropy timeout are levels that their units clear only at
-  // the next job or request, so only their rising edges count. The error of
-  // lzp_bn holds until reset.
+  // the next job or request, so only their rising edges count.
   logic              bus_error_q;
   logic              timeout_q;
-  logic              bn_error_q;
   logic              bus_error_rise;
   logic              timeout_rise;
-  logic              bn_error_rise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_error_q <= 1'b0;
       timeout_q   <= 1'b0;
-      bn_error_q  <= 1'b0;
     end else begin
       bus_error_q <= bus_error_i;
       timeout_q   <= entropy_timeout_i;
-      bn_error_q  <= bn_error_i;
     end
   end
 
   assign bus_error_rise = bus_error_i && !bus_error_q;
   assign timeout_rise   = entropy_timeout_i && !timeout_q;
-  assign bn_error_rise  = bn_error_i && !bn_error_q;
   assign killed         = kill_i[job_q.ring];
   assign in_job         = state_q inside {StCheck, StRun, StDrain};
   assign watch_bus      = state_q inside {StRun, StDrain};
@@ -165,7 +158,7 @@ module lzp_seq_ctrl
       event_stop = StopAborted;
     end else if (watch_bus && bus_error_rise) begin
       event_stop = StopBusError;
-    end else if (watch_bus && (store_refused_i || bn_error_rise)) begin
+    end else if (watch_bus && store_refused_i) begin
       event_stop = StopFault;
     end else if (watch_bus && timeout_rise) begin
       event_stop = StopEntropy;
@@ -355,12 +348,8 @@ module lzp_seq_ctrl
   // Long-integer unit
   // ===========================================================================
 
-  // The flush is held from the cycle after the stop to the end of the job. A
-  // flush in the cycle in which lzp_bn starts its head would drop that head
-  // from the queue although it runs, and a held flush puts it back in the
-  // next cycle, except for a product taken in that cycle. Products are only
-  // issued to an idle unit, so they start in the cycle after their issue,
-  // which a stop can never precede by the one cycle of this register.
+  // The flush is held from the cycle after the stop to the end of the job.
+  // lzp_bn finishes the instruction that has started and drops the rest.
   logic bn_flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

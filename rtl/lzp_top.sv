@@ -128,7 +128,6 @@ module lzp_top
   logic                                 bn_scrub;
   logic                                 bn_scrub_busy;
   logic                                 long_scrub_busy;
-  logic                                 bn_error;
   logic                                 dma_bn_valid;
   logic                                 dma_bn_ready;
   lzp_bn_dma_req_t                      dma_bn_req;
@@ -334,8 +333,7 @@ module lzp_top
     .bn_idle_i        (bn_idle),
     .bn_flush_o       (bn_flush),
     .bn_scrub_o       (bn_scrub),
-    .bn_scrub_busy_i  (bn_scrub_busy || long_scrub_busy),
-    .bn_error_i       (bn_error)
+    .bn_scrub_busy_i  (bn_scrub_busy || long_scrub_busy)
   );
 
   lzp_rf #(
@@ -425,8 +423,7 @@ module lzp_top
     .span_valid_i    (bn_span_valid),
     .span_i          (bn_span),
     .span_rsp_valid_o(bn_span_rsp_valid),
-    .span_secret_o   (bn_span_secret),
-    .error_o         (bn_error)
+    .span_secret_o   (bn_span_secret)
   );
 
   lzp_gfpmul #(

@@ -55,7 +55,6 @@ module modexp_tb_top
   output logic                     bn_idle_o,
   output logic                     bn_flush_o,
   output logic                     bn_scrub_busy_o,
-  output logic                     bn_error_o,
   output logic                     rf_scrub_busy_o
 );
 
@@ -138,7 +137,6 @@ module modexp_tb_top
   logic        bn_flush;
   logic        bn_scrub;
   logic        bn_scrub_busy;
-  logic        bn_error;
 
   lzp_seq u_seq (
     .clk_i            (clk_i),
@@ -199,8 +197,7 @@ module modexp_tb_top
     .bn_idle_i        (bn_idle),
     .bn_flush_o       (bn_flush),
     .bn_scrub_o       (bn_scrub),
-    .bn_scrub_busy_i  (bn_scrub_busy),
-    .bn_error_i       (bn_error)
+    .bn_scrub_busy_i  (bn_scrub_busy)
   );
 
   // ===========================================================================
@@ -245,8 +242,7 @@ module modexp_tb_top
     .span_valid_i     (1'b0),
     .span_i           ('0),
     .span_rsp_valid_o (),
-    .span_secret_o    (),
-    .error_o          (bn_error)
+    .span_secret_o    ()
   );
 
   lzp_gfpmul u_gfpmul (
@@ -278,6 +274,5 @@ module modexp_tb_top
   assign bn_idle_o           = bn_idle;
   assign bn_flush_o          = bn_flush;
   assign bn_scrub_busy_o     = bn_scrub_busy;
-  assign bn_error_o          = bn_error;
 
 endmodule

@@ -321,7 +321,6 @@ module seq_tb_top
     .bn_flush_o       (),
     .bn_scrub_o       (),
     .bn_scrub_busy_i  (1'b0),
-    .bn_error_i       (1'b0),
     .withdraw_o       (withdraw_o)
   );
 
