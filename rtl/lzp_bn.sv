@@ -44,14 +44,13 @@ module lzp_bn
   output logic     dma_rsp_valid_o,
   output dma_rsp_t dma_rsp_o,
 
-  // tag lookup of a store's words
+  // Tag lookup of a store's words. A request valid for one cycle is answered
+  // two cycles later by one response valid, with the OR of the tags of words
+  // addr to addr + words - 1.
   input  logic  span_valid_i,
   input  span_t span_i,
   output logic  span_rsp_valid_o,
-  output logic  span_secret_o,
-
-  // a product operand found its bank taken
-  output logic error_o
+  output logic  span_secret_o
 );
 
   localparam int unsigned QueueDepth = Cfg.BnQueueDepth;
@@ -60,6 +59,7 @@ module lzp_bn
   localparam int unsigned NumContexts = Cfg.LongContexts;
   localparam int unsigned NumSlots = 4;
   localparam int unsigned NumPorts = 5;
+  localparam int unsigned NumSpans = 3;
   localparam int unsigned RegionShift = $clog2(Cfg.BnRegionWords);
   localparam int unsigned BankWords = Cfg.BnWords / 2;
   localparam int unsigned ScrubWidth = $clog2(BankWords) + 1;
@@ -77,6 +77,11 @@ module lzp_bn
   localparam int unsigned PortBack = 2;
   localparam int unsigned PortExec = 3;
   localparam int unsigned PortDma = 4;
+
+  // tag lookups
+  localparam int unsigned SpanFirst = 0;
+  localparam int unsigned SpanSecond = 1;
+  localparam int unsigned SpanPort = 2;
 
   typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
@@ -98,19 +103,6 @@ module lzp_bn
     return BnAddrWidth'(region) << RegionShift;
   endfunction
 
-  // tag of any word of the span
-  function automatic logic span_secret(logic [Cfg.BnWords-1:0] secret, bn_addr_t addr,
-                                       bn_len_t words);
-    logic result;
-    result = 1'b0;
-    for (int j = 0; j < 2 ** BnLenWidth; j++) begin
-      if (bn_len_t'(j) < words) begin
-        result = result | secret[addr+BnAddrWidth'(j)];
-      end
-    end
-    return result;
-  endfunction
-
   function automatic logic spans_meet(bn_addr_t x, logic [SpanWidth-1:0] x_words, bn_addr_t y,
                                       logic [SpanWidth-1:0] y_words);
     return (SpanWidth'(x) < SpanWidth'(y) + y_words) && (SpanWidth'(y) < SpanWidth'(x) + x_words);
@@ -126,6 +118,7 @@ module lzp_bn
   queue_count_t queue_count_q;
   logic         queue_push;
   logic         queue_pop;
+  logic         queue_keep;
   req_t         head;
   logic         head_valid;
   state_e       state_q;
@@ -135,6 +128,10 @@ module lzp_bn
   assign head        = queue_q[queue_rd_q];
   assign head_valid  = queue_count_q != '0;
 
+  // A flush drops every instruction that has not started, a push in the same
+  // cycle included. The head keeps its entry while it is in progress.
+  assign queue_keep  = state_q != S_IDLE && state_q != S_SCRUB && !queue_pop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_rd_q    <= '0;
@@ -143,22 +140,16 @@ module lzp_bn
     end else begin
       if (queue_push) begin
         queue_q[queue_wr_q] <= req_i;
-        queue_wr_q <= queue_wr_q + queue_ptr_t'(1);
       end
       if (queue_pop) begin
         queue_rd_q <= queue_rd_q + queue_ptr_t'(1);
       end
-      queue_count_q <= queue_count_q + queue_count_t'(queue_push) - queue_count_t'(queue_pop);
-
-      // drop what has not started, keep the instruction in progress
       if (flush_i) begin
-        if (state_q != S_IDLE && state_q != S_SCRUB && !queue_pop) begin
-          queue_wr_q    <= queue_rd_q + queue_ptr_t'(1);
-          queue_count_q <= queue_count_t'(1);
-        end else begin
-          queue_wr_q    <= queue_rd_q + queue_ptr_t'(queue_pop);
-          queue_count_q <= '0;
-        end
+        queue_wr_q    <= queue_rd_q + queue_ptr_t'(queue_pop) + queue_ptr_t'(queue_keep);
+        queue_count_q <= queue_count_t'(queue_keep);
+      end else begin
+        queue_wr_q    <= queue_wr_q + queue_ptr_t'(queue_push);
+        queue_count_q <= queue_count_q + queue_count_t'(queue_push) - queue_count_t'(queue_pop);
       end
     end
   end
@@ -167,33 +158,38 @@ module lzp_bn
   // bnmem
   // ===========================================================================
 
-  logic [   NumPorts-1:0][            1:0]                      acc_valid;
-  logic [   NumPorts-1:0][            1:0]                      acc_write;
-  logic [   NumPorts-1:0][            1:0][BnBankAddrWidth-1:0] acc_addr;
-  logic [   NumPorts-1:0][            1:0]                      acc_secret;
-  logic [   NumPorts-1:0][            1:0][    BnWordWidth-1:0] acc_data;
-  logic [   NumPorts-1:0][            1:0]                      acc_grant;
-  logic [            1:0][BnWordWidth-1:0]                      rd_data;
-  logic [            1:0]                                       rd_secret;
-  logic                                                         mem_clear;
-  logic [Cfg.BnWords-1:0]                                       secret;
+  logic     [NumPorts-1:0][            1:0]                      acc_valid;
+  logic     [NumPorts-1:0][            1:0]                      acc_write;
+  logic     [NumPorts-1:0][            1:0][BnBankAddrWidth-1:0] acc_addr;
+  logic     [NumPorts-1:0][            1:0]                      acc_secret;
+  logic     [NumPorts-1:0][            1:0][    BnWordWidth-1:0] acc_data;
+  logic     [NumPorts-1:0][            1:0]                      acc_grant;
+  logic     [         1:0][BnWordWidth-1:0]                      rd_data;
+  logic     [         1:0]                                       rd_secret;
+  logic                                                          mem_clear;
+  bn_addr_t [NumSpans-1:0]                                       span_addr;
+  bn_len_t  [NumSpans-1:0]                                       span_words;
+  logic     [NumSpans-1:0]                                       span_secret;
 
   lzp_bn_mem #(
     .Cfg     (Cfg),
-    .NumPorts(NumPorts)
+    .NumPorts(NumPorts),
+    .NumSpans(NumSpans)
   ) u_mem (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .acc_valid_i (acc_valid),
-    .acc_write_i (acc_write),
-    .acc_addr_i  (acc_addr),
-    .acc_secret_i(acc_secret),
-    .acc_data_i  (acc_data),
-    .acc_grant_o (acc_grant),
-    .rd_data_o   (rd_data),
-    .rd_secret_o (rd_secret),
-    .clear_i     (mem_clear),
-    .secret_o    (secret)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .acc_valid_i  (acc_valid),
+    .acc_write_i  (acc_write),
+    .acc_addr_i   (acc_addr),
+    .acc_secret_i (acc_secret),
+    .acc_data_i   (acc_data),
+    .acc_grant_o  (acc_grant),
+    .rd_data_o    (rd_data),
+    .rd_secret_o  (rd_secret),
+    .clear_i      (mem_clear),
+    .span_addr_i  (span_addr),
+    .span_words_i (span_words),
+    .span_secret_o(span_secret)
   );
 
   // ===========================================================================
@@ -252,13 +248,25 @@ module lzp_bn
   assign dma_rsp_o.data   = rd_data[dma_bank_q];
   assign dma_rsp_o.secret = rd_secret[dma_bank_q];
 
+  // span lookup, request and answer registered
+  logic  span_req_q;
+  span_t span_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      span_req_q       <= 1'b0;
+      span_q           <= '0;
       span_rsp_valid_o <= 1'b0;
       span_secret_o    <= 1'b0;
     end else begin
-      span_rsp_valid_o <= span_valid_i;
-      span_secret_o    <= span_secret(secret, span_i.addr, span_i.words);
+      span_req_q       <= span_valid_i;
+      span_rsp_valid_o <= span_req_q;
+      if (span_valid_i) begin
+        span_q <= span_i;
+      end
+      if (span_req_q) begin
+        span_secret_o <= span_secret[SpanPort];
+      end
     end
   end
 
@@ -276,29 +284,37 @@ module lzp_bn
   logic           [LongChunkIdWidth-1:0] mod_chunk;
   bn_word_t                              mod_data;
   logic                                  mod_ready;
+  bn_addr_t                              exec_span_a;
+  bn_addr_t                              exec_span_b;
+  bn_len_t                               exec_span_words;
 
   lzp_bn_exec #(
     .Cfg(Cfg)
   ) u_exec (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (exec_start),
-    .op_i        (exec_op),
-    .busy_o      (exec_busy),
-    .done_o      (exec_done),
-    .flags_o     (exec_flags),
-    .word_o      (exec_word),
-    .acc_valid_o (acc_valid[PortExec]),
-    .acc_write_o (acc_write[PortExec]),
-    .acc_addr_o  (acc_addr[PortExec]),
-    .acc_secret_o(acc_secret[PortExec]),
-    .acc_data_o  (acc_data[PortExec]),
-    .acc_grant_i (acc_grant[PortExec]),
-    .rd_data_i   (rd_data),
-    .mod_valid_o (mod_valid),
-    .mod_chunk_o (mod_chunk),
-    .mod_data_o  (mod_data),
-    .mod_ready_i (mod_ready)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (exec_start),
+    .op_i           (exec_op),
+    .busy_o         (exec_busy),
+    .done_o         (exec_done),
+    .flags_o        (exec_flags),
+    .word_o         (exec_word),
+    .acc_valid_o    (acc_valid[PortExec]),
+    .acc_write_o    (acc_write[PortExec]),
+    .acc_addr_o     (acc_addr[PortExec]),
+    .acc_secret_o   (acc_secret[PortExec]),
+    .acc_data_o     (acc_data[PortExec]),
+    .acc_grant_i    (acc_grant[PortExec]),
+    .rd_data_i      (rd_data),
+    .mod_valid_o    (mod_valid),
+    .mod_chunk_o    (mod_chunk),
+    .mod_data_o     (mod_data),
+    .mod_ready_i    (mod_ready),
+    .span_a_o       (exec_span_a),
+    .span_b_o       (exec_span_b),
+    .span_words_o   (exec_span_words),
+    .span_a_secret_i(span_secret[SpanFirst]),
+    .span_b_secret_i(span_secret[SpanSecond])
   );
 
   // ===========================================================================
@@ -360,7 +376,6 @@ module lzp_bn
     .lm_rsp_i      (lm_rsp_i),
     .fetch_valid_o (acc_valid[PortFetch]),
     .fetch_addr_o  (acc_addr[PortFetch]),
-    .fetch_grant_i (acc_grant[PortFetch]),
     .back_valid_o  (acc_valid[PortBack]),
     .back_write_o  (acc_write[PortBack]),
     .back_addr_o   (acc_addr[PortBack]),
@@ -368,8 +383,7 @@ module lzp_bn
     .back_data_o   (acc_data[PortBack]),
     .back_grant_i  (acc_grant[PortBack]),
     .rd_data_i     (rd_data),
-    .rd_secret_i   (rd_secret),
-    .error_o       (error_o)
+    .rd_secret_i   (rd_secret)
   );
 
   assign acc_write[PortFetch]  = '0;
@@ -454,20 +468,69 @@ module lzp_bn
   end
 
   // ===========================================================================
-  // Control
+  // Tag lookups
   // ===========================================================================
 
-  logic    [  WordWidth-1:0] invert_m_q;
-  logic    [  WordWidth-1:0] invert_t_q;
-  logic    [  WordWidth-1:0] invert_x_q;
-  logic    [InvertWidth-1:0] invert_count_q;
-  logic                      result_secret_q;
-  logic                      fault;
-  bn_len_t                   plain_a_words;
-  bn_len_t                   plain_d_words;
+  // A running stream looks up the tags of its own operands in its first
+  // cycle. Otherwise the two lookups take the spans that the state in
+  // progress needs, registered when the head starts and when the cursor's
+  // word has been read, and the tags are read in the cycle that uses them.
+  bn_addr_t look_first_addr_q;
+  bn_len_t  look_first_words_q;
+  bn_addr_t look_second_addr_q;
+  bn_len_t  look_second_words_q;
+  bn_len_t  plain_a_words;
+  bn_len_t  plain_d_words;
+  logic     cursor_op;
+  bn_len_t  first_words;
+  logic     second_a;
+  logic     start;
 
   assign plain_a_words = bn_len_t'((32'(head.index) + 3) >> 2);
   assign plain_d_words = bn_len_t'((32'(head.index) + 32'(head.long_words) + 3) >> 2);
+  assign cursor_op = head.op inside {BN_LBIT, BN_LWSEL, BN_LMULW};
+  assign first_words = (head.op == BN_LPMUL) ? plain_a_words : head.words;
+  assign second_a = head.op inside {BN_LSQR, BN_LMULW};
+
+  always_comb begin
+    span_addr[SpanFirst]   = exec_busy ? exec_span_a : look_first_addr_q;
+    span_words[SpanFirst]  = exec_busy ? exec_span_words : look_first_words_q;
+    span_addr[SpanSecond]  = exec_busy ? exec_span_b : look_second_addr_q;
+    span_words[SpanSecond] = exec_busy ? exec_span_words : look_second_words_q;
+    span_addr[SpanPort]    = span_q.addr;
+    span_words[SpanPort]   = span_q.words;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_first_addr_q   <= '0;
+      look_first_words_q  <= '0;
+      look_second_addr_q  <= '0;
+      look_second_words_q <= '0;
+    end else if (start) begin
+      look_first_addr_q   <= cursor_op ? exp_addr : head_a;
+      look_first_words_q  <= cursor_op ? bn_len_t'(1) : first_words;
+      look_second_addr_q  <= second_a ? head_a : head_b;
+      look_second_words_q <= head.words;
+    end else if (state_q == S_READ_WAIT && exec_done) begin
+      look_first_addr_q  <= table_addr;
+      look_first_words_q <= head.words;
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  logic [  WordWidth-1:0] invert_m_q;
+  logic [  WordWidth-1:0] invert_t_q;
+  logic [  WordWidth-1:0] invert_x_q;
+  logic [InvertWidth-1:0] invert_count_q;
+  logic                   result_secret_q;
+
+  // A flush keeps the head from starting in its cycle, so the head is dropped
+  // with the rest of the queue.
+  assign start = state_q == S_IDLE && head_valid && !hazard && !scrub_pending_q && !flush_i;
 
   always_comb begin
     exec_start = 1'b0;
@@ -477,14 +540,10 @@ module lzp_bn
     exec_op.b = head_b;
     exec_op.d = head_d;
     exec_op.index = head.index;
-    exec_op.secret = span_secret(secret, head_a, head.words) |
-        (span_secret(secret, head_b, head.words) &&
-         head.op inside {BN_LCMP, BN_LADD, BN_LSUB, BN_LCSUB, BN_LDBL});
     cmd_valid = 1'b0;
     cmd_op = LM_MUL;
     cmd_chunk = '0;
-    cmd_secret = span_secret(secret, head_a, head.words) | span_secret(secret, head_b, head.words) |
-        ctx_secret_q[head.ctx];
+    cmd_secret = span_secret[SpanFirst] | span_secret[SpanSecond] | ctx_secret_q[head.ctx];
     cmd_data = '0;
     cmd_a = head_a;
     cmd_b = head_b;
@@ -494,7 +553,6 @@ module lzp_bn
     mod_ready = 1'b0;
     queue_pop = 1'b0;
     cursor_step = 1'b0;
-    fault = 1'b0;
 
     unique case (head.op)
       BN_LCOPY:  exec_op.kind = BS_COPY;
@@ -508,13 +566,10 @@ module lzp_bn
       BN_LDBL:   exec_op.kind = BS_DBL;
       default:   exec_op.kind = BS_COPY;
     endcase
-    if (head.op == BN_LSET) begin
-      exec_op.secret = 1'b0;
-    end
 
     unique case (state_q)
       S_IDLE: begin
-        if (head_valid && !hazard && !scrub_pending_q) begin
+        if (start) begin
           if (head.op inside {BN_LCOPY, BN_LSET, BN_LZERO, BN_LRANGE, BN_LCMP, BN_LADD,
                               BN_LSUB, BN_LCSUB, BN_LDBL}) begin
             exec_start = 1'b1;
@@ -535,19 +590,18 @@ module lzp_bn
           BN_LBIT: begin
             queue_pop   = 1'b1;
             cursor_step = 1'b1;
-            fault       = exp_secret_q;
           end
           BN_LWSEL: begin
             exec_start     = 1'b1;
             exec_op.kind   = BS_COPY;
             exec_op.a      = table_addr;
-            exec_op.secret = span_secret(secret, table_addr, head.words) | exp_secret_q;
+            exec_op.secret = exp_secret_q;
           end
           default: begin
             cmd_valid = 1'b1;
             cmd_b = table_addr;
-            cmd_secret = span_secret(secret, head_a, head.words) |
-                span_secret(secret, table_addr, head.words) | ctx_secret_q[head.ctx] | exp_secret_q;
+            cmd_secret = span_secret[SpanFirst] | span_secret[SpanSecond] |
+                ctx_secret_q[head.ctx] | exp_secret_q;
             queue_pop = cmd_ready;
             cursor_step = cmd_ready;
           end
@@ -574,14 +628,12 @@ module lzp_bn
         cmd_valid = 1'b1;
         cmd_op    = (head.op == BN_LPMUL) ? LM_PLAIN : LM_MUL;
         if (head.op == BN_LSQR) begin
-          cmd_b      = head_a;
-          cmd_secret = span_secret(secret, head_a, head.words) | ctx_secret_q[head.ctx];
+          cmd_b = head_a;
         end
         if (head.op == BN_LPMUL) begin
           cmd_a_words = plain_a_words;
           cmd_d_words = plain_d_words;
-          cmd_secret = span_secret(secret, head_a, plain_a_words) |
-              span_secret(secret, head_b, head.words);
+          cmd_secret  = span_secret[SpanFirst] | span_secret[SpanSecond];
         end
         queue_pop = cmd_ready;
       end
@@ -623,7 +675,7 @@ module lzp_bn
             state_q         <= S_SCRUB;
             scrub_count_q   <= '0;
             scrub_pending_q <= 1'b0;
-          end else if (head_valid && !hazard && !scrub_pending_q) begin
+          end else if (start) begin
             unique case (head.op)
               BN_LCOPY, BN_LSET, BN_LZERO, BN_LRANGE, BN_LCMP, BN_LADD, BN_LSUB, BN_LCSUB, BN_LDBL:
               state_q <= S_STREAM;
@@ -645,9 +697,12 @@ module lzp_bn
           end
         end
         S_READ: begin
-          state_q         <= S_READ_WAIT;
-          exp_secret_q    <= secret[exec_op.a];
-          result_secret_q <= span_secret(secret, head_a, head.words);
+          state_q <= S_READ_WAIT;
+          if (head.op == BN_LMODLD) begin
+            result_secret_q <= span_secret[SpanFirst];
+          end else begin
+            exp_secret_q <= span_secret[SpanFirst];
+          end
         end
         S_READ_WAIT: begin
           if (exec_done) begin
@@ -726,9 +781,6 @@ module lzp_bn
   assign idle_o = !head_valid && state_q == S_IDLE && !exec_busy && slot_busy == '0
                && !scrub_pending_q;
 
-  logic unused;
-  assign unused = ^{fault, slot_b_words, invert_count_q[InvertWidth-1]};
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -741,6 +793,9 @@ module lzp_bn
     queue_push |-> 32'(queue_count_q) < QueueDepth);
   a_pop_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop |-> head_valid);
+  a_progress_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q != S_IDLE && state_q != S_SCRUB |-> head_valid);
   a_lengths :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_push && req_i.op != BN_LCUR |-> req_i.words != '0);
@@ -752,11 +807,13 @@ module lzp_bn
   a_product_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid && cmd_ready && cmd_op == LM_MUL && ctx_secret_q[head.ctx] |-> cmd_secret);
+  // the feed's fetches have no stall
+  a_fetch_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (acc_valid[PortFetch] & ~acc_grant[PortFetch]) == '0);
   a_scrub_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == S_SCRUB |-> !exec_busy && slot_busy == '0);
-  a_scrub_clears :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == S_SCRUB |=> secret == '0);
 `endif
 
 endmodule

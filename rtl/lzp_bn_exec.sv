@@ -30,7 +30,14 @@ module lzp_bn_exec
   output logic                            mod_valid_o,
   output logic     [LongChunkIdWidth-1:0] mod_chunk_o,
   output bn_word_t                        mod_data_o,
-  input  logic                            mod_ready_i
+  input  logic                            mod_ready_i,
+
+  // tags of the operand spans, sampled in the first cycle of a stream
+  output bn_addr_t span_a_o,
+  output bn_addr_t span_b_o,
+  output bn_len_t  span_words_o,
+  input  logic     span_a_secret_i,
+  input  logic     span_b_secret_i
 );
 
   localparam int unsigned FifoDepth = 4;
@@ -49,6 +56,8 @@ module lzp_bn_exec
 
   lzp_bn_stream_t op_q;
   logic           active_q;
+  logic           first_q;
+  logic           secret_q;
   logic           needs_a;
   logic           needs_b;
   logic           writes;
@@ -151,7 +160,7 @@ module lzp_bn_exec
         acc_valid_o[x]  = 1'b1;
         acc_write_o[x]  = 1'b1;
         acc_addr_o[x]   = write_head_addr[BnBankAddrWidth-1:0];
-        acc_secret_o[x] = op_q.secret;
+        acc_secret_o[x] = secret_q;
         acc_data_o[x]   = write_head;
       end else if (want_a && read_a_addr[BnAddrWidth-1] == x[0]) begin
         lane_a[x]      = 1'b1;
@@ -243,6 +252,8 @@ module lzp_bn_exec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q       <= 1'b0;
+      first_q        <= 1'b0;
+      secret_q       <= 1'b0;
       op_q           <= '0;
       read_a_q       <= '0;
       read_a_pass_q  <= 1'b0;
@@ -275,7 +286,14 @@ module lzp_bn_exec
       done_o         <= 1'b0;
       flags_o        <= '0;
     end else begin
-      done_o <= 1'b0;
+      done_o  <= 1'b0;
+      first_q <= start_i && !active_q;
+
+      // The first write leaves two cycles after this at the earliest, and no
+      // other writer reaches the operands meanwhile.
+      if (first_q) begin
+        secret_q <= op_q.secret || (needs_a && span_a_secret_i) || (needs_b && span_b_secret_i);
+      end
 
       // start
       if (start_i && !active_q) begin
@@ -417,11 +435,11 @@ module lzp_bn_exec
     end
   end
 
-  assign busy_o = active_q;
-  assign word_o = word_q;
-
-  logic unused;
-  assign unused = ^{read_a_pass_q, read_b_pass_q, sum[BnWordWidth], top_bit};
+  assign busy_o       = active_q;
+  assign word_o       = word_q;
+  assign span_a_o     = op_q.a;
+  assign span_b_o     = op_q.b;
+  assign span_words_o = op_q.words;
 
   // ===========================================================================
   // Assertions

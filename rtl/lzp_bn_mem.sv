@@ -6,7 +6,8 @@ module lzp_bn_mem
   import lzp_pkg::*;
 #(
   parameter lzp_cfg_t    Cfg      = LzpCfg,
-  parameter int unsigned NumPorts = 5
+  parameter int unsigned NumPorts = 5,
+  parameter int unsigned NumSpans = 3
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -24,12 +25,21 @@ module lzp_bn_mem
   output logic [1:0]                  rd_secret_o,
 
   // scrub clears every tag and written bit
-  input  logic                   clear_i,
-  output logic [Cfg.BnWords-1:0] secret_o
+  input logic clear_i,
+
+  // OR of the tags of words addr to addr + words - 1, in the same cycle
+  input  bn_addr_t [NumSpans-1:0] span_addr_i,
+  input  bn_len_t  [NumSpans-1:0] span_words_i,
+  output logic     [NumSpans-1:0] span_secret_o
 );
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned BankWords = Cfg.BnWords / NumBanks;
+  localparam int unsigned RegionWords = Cfg.BnRegionWords;
+  localparam int unsigned NumRegions = Cfg.BnWords / RegionWords;
+  localparam int unsigned RegionShift = $clog2(RegionWords);
+  localparam int unsigned RegionIdWidth = BnAddrWidth - RegionShift;
+  localparam int unsigned EndWidth = BnAddrWidth + 1;
 
   // ===========================================================================
   // Grants
@@ -98,7 +108,53 @@ module lzp_bn_mem
     end
   end
 
-  assign secret_o = secret_q;
+  // ===========================================================================
+  // Span lookups
+  // ===========================================================================
+
+  // A span of up to 31 words covers a partial first region, whole regions and
+  // a partial last one. Whole regions are read from an OR per region, so only
+  // the two edge regions need a word select.
+  logic [NumRegions-1:0][RegionWords-1:0] tag_groups;
+  logic [NumRegions-1:0]                  region_secret;
+
+  assign tag_groups = secret_q;
+
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      region_secret[r] = |tag_groups[r];
+    end
+  end
+
+  for (genvar k = 0; k < NumSpans; k++) begin : gen_span
+    logic [RegionIdWidth-1:0] first;
+    logic [     EndWidth-1:0] stop;
+    logic [  RegionIdWidth:0] stop_region_high;
+    logic [RegionIdWidth-1:0] stop_region;
+    logic                     stop_inside;
+    logic [   NumRegions-1:0] middle;
+    logic [  RegionWords-1:0] first_mask;
+    logic [  RegionWords-1:0] stop_mask;
+
+    always_comb begin
+      first            = span_addr_i[k][BnAddrWidth-1:RegionShift];
+      stop             = EndWidth'(span_addr_i[k]) + EndWidth'(span_words_i[k]);
+      stop_region      = stop[BnAddrWidth-1:RegionShift];
+      stop_region_high = {stop[BnAddrWidth], stop_region};
+      stop_inside      = !stop[BnAddrWidth] && stop_region != first;
+      for (int r = 0; r < NumRegions; r++) begin
+        middle[r] = (RegionIdWidth + 1)'(r) > {1'b0, first}
+                 && (RegionIdWidth + 1)'(r) < stop_region_high;
+      end
+      for (int j = 0; j < RegionWords; j++) begin
+        first_mask[j] = j >= int'(span_addr_i[k][RegionShift-1:0])
+                     && (stop_region_high != {1'b0, first} || j < int'(stop[RegionShift-1:0]));
+        stop_mask[j] = j < int'(stop[RegionShift-1:0]);
+      end
+      span_secret_o[k] = |(region_secret & middle) || |(tag_groups[first] & first_mask)
+                      || (stop_inside && |(tag_groups[stop_region] & stop_mask));
+    end
+  end
 
   // ===========================================================================
   // Banks

@@ -4,6 +4,8 @@
 
 #include <gmpxx.h>
 
+#include <algorithm>
+#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -73,134 +75,286 @@ mpz_class random_bits(std::mt19937_64& rng, int bits) {
   return r & ((mpz_class(1) << bits) - 1);
 }
 
+mpz_class u64(uint64_t value) { return mpz_class(std::to_string(value)); }
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char text[256];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
 // =============================================================================
 // Model of the multiplier's long mode
 // =============================================================================
 
+// Row choice of the model. The multiplier itself takes a starting product
+// first and then the oldest. The others stress the feed: rows that fetch go
+// first, or any row at random.
+enum class Policy { kReal, kFetchFirst, kRandom };
+
 struct Fetch {
   uint64_t due;
+  int      lane;
   bool     a;
   int      index;
 };
 
-struct Product {
-  int  id;
-  int  ctx;
-  bool plain;
-  bool secret;
+struct Row {
+  bool reduce;
+  int  chunk;
+  bool fetch_a;
+};
+
+struct Lane {
+  bool      busy = false;
+  int       id = 0;
+  int       ctx = 0;
+  bool      plain = false;
+  bool      secret = false;
+  int       words = 4;
+  int       chunks = 1;
+  int       window = 0;
+  int       step = 0;
+  bool      rows_done = false;
+  bool      queued = false;
+  uint64_t  order = 0;
+  uint64_t  start_at = 0;
+  uint64_t  quotient_at = 0;
+  uint64_t  final_at = 0;
+  mpz_class a[64];
+  mpz_class b[16];
+  bool      b_seen[16] = {};
+  std::vector<mpz_class> out;
 };
 
 class MulModel {
  public:
   int       words[2] = {4, 4};
   uint64_t  n0inv[2] = {0, 0};
-  mpz_class modulus[2];
   mpz_class chunks[2][16];
   int       modulus_chunks[2] = {0, 0};
-  bool      feed_secret = false;
   int       errors = 0;
+  int       b_mismatches = 0;
+  int       contexts_taken = 0;
+  int       products_taken = 0;
+  int       products_done = 0;
+  int       max_busy = 0;
+  Policy    policy = Policy::kReal;
+  uint64_t  seed = 1;
 
-  void accept(int op, int ctx, int id, int w, int chunk, bool secret, const mpz_class& data) {
+  // the long mode's ready for the offered command
+  bool ready_for(int op, int ctx) const {
+    const Lane& low = lanes_[2 * ctx];
+    const Lane& high = lanes_[2 * ctx + 1];
+    switch (op) {
+      case LM_MUL: return !(low.busy && low.plain) && !(low.busy && high.busy);
+      default: return !low.busy && !high.busy;
+    }
+  }
+
+  void accept(int op, int ctx, int id, int w, int chunk, bool secret, const mpz_class& data,
+              uint64_t now) {
     if (op == LM_CONTEXT) {
       words[ctx] = w;
       n0inv[ctx] = uint64_t(mpz_class(data & mpz_class("18446744073709551615")).get_ui());
       modulus_chunks[ctx] = 0;
       for (auto& c : chunks[ctx]) c = 0;
-    } else if (op == LM_MODULUS) {
+      contexts_taken++;
+      return;
+    }
+    if (op == LM_MODULUS) {
       chunks[ctx][chunk] = data;
       modulus_chunks[ctx]++;
-    } else {
-      queue_.push_back({id, ctx, op == LM_PLAIN, secret});
+      return;
     }
+    Lane& low = lanes_[2 * ctx];
+    Lane& lane = (op == LM_MUL && low.busy) ? lanes_[2 * ctx + 1] : low;
+    lane = Lane();
+    lane.busy = true;
+    lane.id = id;
+    lane.ctx = ctx;
+    lane.plain = op == LM_PLAIN;
+    lane.secret = secret;
+    lane.words = words[ctx];
+    lane.chunks = (words[ctx] + 3) / 4;
+    lane.step = 0;
+    lane.order = order_++;
+    lane.start_at = now + 2;
+    products_taken++;
   }
 
-  // inputs of the cycle to come
+  // fetches and result of the cycle to come
   void drive(Vbn_tb_top* top, uint64_t now) {
     top->lm_fetch_a_i = 0;
     top->lm_fetch_b_i = 0;
     top->lm_rsp_valid_i = 0;
-    if (!busy_ && !queue_.empty()) start(now);
-    if (busy_ && row_ < int(rows_.size())) {
-      const Row& r = rows_[row_];
-      if (r.b >= 0) {
+    int busy = 0;
+    for (const Lane& l : lanes_) busy += l.busy;
+    max_busy = std::max(max_busy, busy);
+
+    const int pick = choose(now);
+    if (pick >= 0) {
+      Lane& l = lanes_[pick];
+      const Row r = row_of(l);
+      if (!r.reduce) {
         top->lm_fetch_b_i = 1;
-        top->lm_fetch_id_i = job_.id;
-        top->lm_fetch_b_chunk_i = r.b;
-        fetches_.push_back({now + 2, false, r.b});
-        if (r.a >= 0) {
+        top->lm_fetch_id_i = l.id;
+        top->lm_fetch_b_chunk_i = r.chunk;
+        fetches_.push_back({now + 2, pick, false, r.chunk});
+        if (r.fetch_a) {
           top->lm_fetch_a_i = 1;
-          top->lm_fetch_a_word_i = r.a;
-          fetches_.push_back({now + 2, true, r.a});
+          top->lm_fetch_a_word_i = l.window;
+          fetches_.push_back({now + 2, pick, true, l.window});
+          if (!l.plain) l.quotient_at = now + 5;
         }
       }
-      row_++;
-    } else if (busy_ && fetches_.empty() && out_ < int(out_chunks_.size())) {
+      advance(l);
+    }
+
+    // one final pass at a time, its chunks without gaps
+    if (final_lane_ < 0) {
+      for (int k = 0; k < 4; k++) {
+        Lane& l = lanes_[k];
+        if (l.busy && l.queued && now >= l.final_at
+            && (final_lane_ < 0 || l.order < lanes_[final_lane_].order)) {
+          final_lane_ = k;
+        }
+      }
+      final_chunk_ = 0;
+    }
+    if (final_lane_ >= 0) {
+      Lane& l = lanes_[final_lane_];
       top->lm_rsp_valid_i = 1;
-      top->lm_rsp_id_i = job_.id;
-      top->lm_rsp_chunk_i = out_;
-      top->lm_rsp_last_i = out_ == int(out_chunks_.size()) - 1;
-      top->lm_rsp_secret_i = secret_;
-      put(top->lm_rsp_data_i, out_chunks_[out_]);
-      out_++;
-      if (out_ == int(out_chunks_.size())) busy_ = false;
+      top->lm_rsp_id_i = l.id;
+      top->lm_rsp_chunk_i = final_chunk_;
+      top->lm_rsp_last_i = final_chunk_ == int(l.out.size()) - 1;
+      top->lm_rsp_secret_i = l.secret;
+      put(top->lm_rsp_data_i, l.out[final_chunk_]);
+      if (++final_chunk_ == int(l.out.size())) {
+        l.busy = false;
+        final_lane_ = -1;
+        products_done++;
+      }
     }
   }
 
-  // outputs of the cycle, before its edge
+  // feed data of the cycle, before its edge
   void sample(Vbn_tb_top* top, uint64_t now) {
     while (!fetches_.empty() && fetches_.front().due == now) {
       const Fetch f = fetches_.front();
       fetches_.pop_front();
+      Lane& l = lanes_[f.lane];
       if (f.a) {
-        a_[f.index] = mpz_class(std::to_string(top->lm_feed_a_o));
-        secret_ = secret_ || top->lm_feed_a_secret_o;
+        l.a[f.index] = u64(top->lm_feed_a_o);
+        l.secret = l.secret || top->lm_feed_a_secret_o;
       } else {
-        b_[f.index] = get(top->lm_feed_b_o);
-        secret_ = secret_ || top->lm_feed_b_secret_o;
+        const mpz_class b = get(top->lm_feed_b_o);
+        if (l.b_seen[f.index] && l.b[f.index] != b) b_mismatches++;
+        l.b[f.index] = b;
+        l.b_seen[f.index] = true;
+        l.secret = l.secret || top->lm_feed_b_secret_o;
       }
     }
-    if (busy_ && row_ == int(rows_.size()) && fetches_.empty() && out_chunks_.empty()) finish();
+    for (int k = 0; k < 4; k++) {
+      Lane& l = lanes_[k];
+      if (l.busy && l.rows_done && !l.queued && !pending(k)) {
+        finish(l);
+        l.queued = true;
+        l.final_at = now + 10 + (l.plain ? 0 : l.chunks);
+      }
+    }
   }
 
-  bool idle() const { return !busy_ && queue_.empty(); }
+  bool idle() const {
+    for (const Lane& l : lanes_) {
+      if (l.busy) return false;
+    }
+    return true;
+  }
 
  private:
-  struct Row {
-    int b;
-    int a;
-  };
-
-  void start(uint64_t) {
-    job_ = queue_.front();
-    queue_.pop_front();
-    busy_ = true;
-    secret_ = job_.secret;
-    rows_.clear();
-    row_ = 0;
-    out_ = 0;
-    out_chunks_.clear();
-    const int s = words[job_.ctx];
-    const int n = (s + 3) / 4;
-    for (int i = 0; i < s; i++) {
-      for (int c = 0; c < n; c++) {
-        rows_.push_back({c, c == 0 ? i : -1});
-        rows_.push_back({-1, -1});
-      }
-    }
-    for (auto& v : a_) v = 0;
-    for (auto& v : b_) v = 0;
+  Row row_of(const Lane& l) const {
+    if (l.plain) return {false, l.step, l.step == 0 && l.window < l.words};
+    if (l.window == 0) return {false, l.step, l.step == 0};
+    if (l.window == l.words) return {true, l.step, false};
+    const bool reduce = (l.step % 2) == 0;
+    return {reduce, l.step / 2, !reduce && l.step == 1};
   }
 
-  void finish() {
-    const int s = words[job_.ctx];
-    const int n = (s + 3) / 4;
+  bool eligible(const Lane& l, uint64_t now) const {
+    if (!l.busy || l.rows_done || now < l.start_at) return false;
+    const Row r = row_of(l);
+    return !(r.reduce && r.chunk == 0 && l.window > 0 && now < l.quotient_at);
+  }
+
+  int choose(uint64_t now) {
+    int pick = -1;
+    std::vector<int> candidates;
+    for (int k = 0; k < 4; k++) {
+      if (eligible(lanes_[k], now)) candidates.push_back(k);
+    }
+    if (candidates.empty()) return -1;
+    if (policy == Policy::kRandom) {
+      seed = seed * 6364136223846793005ull + 1442695040888963407ull;
+      return candidates[(seed >> 33) % candidates.size()];
+    }
+    auto better = [&](int x, int y) {
+      const Lane& p = lanes_[x];
+      const Lane& q = lanes_[y];
+      if (policy == Policy::kReal) {
+        const bool ps = p.window == 0, qs = q.window == 0;
+        if (ps != qs) return ps;
+      } else {
+        const bool pf = !row_of(p).reduce, qf = !row_of(q).reduce;
+        if (pf != qf) return pf;
+      }
+      return p.order < q.order;
+    };
+    for (int k : candidates) {
+      if (pick < 0 || better(k, pick)) pick = k;
+    }
+    return pick;
+  }
+
+  void advance(Lane& l) {
+    const int per_window = l.plain ? l.chunks
+                         : (l.window == 0 || l.window == l.words) ? l.chunks
+                                                                  : 2 * l.chunks;
+    const int last_window = l.plain ? 4 * l.chunks - 1 : l.words;
+    if (++l.step == per_window) {
+      l.step = 0;
+      if (++l.window > last_window) l.rows_done = true;
+    }
+  }
+
+  bool pending(int lane) const {
+    for (const Fetch& f : fetches_) {
+      if (f.lane == lane) return true;
+    }
+    return false;
+  }
+
+  void finish(Lane& l) {
+    const int s = l.words;
+    const int n = l.chunks;
     mpz_class a = 0, b = 0, m = 0;
-    for (int i = s - 1; i >= 0; i--) a = (a << 64) | a_[i];
-    for (int c = n - 1; c >= 0; c--) b = (b << 256) | b_[c];
-    for (int c = n - 1; c >= 0; c--) m = (m << 256) | chunks[job_.ctx][c];
+    const int a_words = l.plain ? 4 * n : s;
+    for (int i = a_words - 1; i >= 0; i--) a = (a << 64) | (i < s ? l.a[i] : mpz_class(0));
+    for (int c = n - 1; c >= 0; c--) b = (b << 256) | l.b[c];
+    for (int c = n - 1; c >= 0; c--) m = (m << 256) | chunks[l.ctx][c];
     const mpz_class mask = (mpz_class(1) << (64 * s)) - 1;
     b &= mask;
     m &= mask;
+    l.out.clear();
+    if (l.plain) {
+      const mpz_class p = a * b;
+      for (int c = 0; c < 2 * n; c++) l.out.push_back(word_of(p, c));
+      return;
+    }
     mpz_class r = mpz_class(1) << (64 * s);
     mpz_class rinv;
     mpz_class result = 0;
@@ -209,20 +363,14 @@ class MulModel {
     } else {
       errors++;
     }
-    for (int c = 0; c < n; c++) out_chunks_.push_back(word_of(result, c));
+    for (int c = 0; c < n; c++) l.out.push_back(word_of(result, c));
   }
 
-  std::deque<Product> queue_;
+  Lane                lanes_[4];
   std::deque<Fetch>   fetches_;
-  std::vector<Row>    rows_;
-  std::vector<mpz_class> out_chunks_;
-  Product   job_ = {};
-  bool      busy_ = false;
-  bool      secret_ = false;
-  int       row_ = 0;
-  int       out_ = 0;
-  mpz_class a_[64];
-  mpz_class b_[16];
+  uint64_t            order_ = 0;
+  int                 final_lane_ = -1;
+  int                 final_chunk_ = 0;
 };
 
 // =============================================================================
@@ -248,33 +396,44 @@ class Bench {
     top_->span_valid_i = 0;
     top_->flush_i = 0;
     top_->scrub_i = 0;
-    top_->lm_ready_i = 1;
+    top_->lm_ready_i = 0;
     clock_.reset_by([&] { step(); }, 4, 2);
     responses_.clear();
-    // outputs before the first edge in reset are not yet defined
-    error_seen_ = false;
   }
 
   // one cycle with the models on both sides
   void step() {
     mul_.drive(top_.get(), now_);
+    top_->lm_ready_i = 0;
+    top_->eval();
+    const bool ready = !hold_ready_ && mul_.ready_for(top_->lm_op_o, top_->lm_ctx_o);
+    top_->lm_ready_i = ready;
     top_->eval();
     mul_.sample(top_.get(), now_);
-    if (top_->lm_valid_o && top_->lm_ready_i) {
+    lm_fired_ = top_->lm_valid_o && ready;
+    if (lm_fired_) {
       mul_.accept(top_->lm_op_o, top_->lm_ctx_o, top_->lm_id_o, top_->lm_words_o,
-                  top_->lm_chunk_o, top_->lm_secret_o, get(top_->lm_data_o));
+                  top_->lm_chunk_o, top_->lm_secret_o, get(top_->lm_data_o), now_);
     }
     if (top_->rsp_valid_o) responses_.push_back({top_->rsp_op_o, top_->rsp_flags_o});
     if (top_->dma_rsp_valid_o) {
       dma_data_ = get(top_->dma_rsp_data_o);
       dma_secret_ = top_->dma_rsp_secret_o;
     }
-    if (top_->error_o) error_seen_ = true;
+    if (top_->span_rsp_valid_o) span_responses_++;
     req_fired_ = top_->req_valid_i && top_->req_ready_o;
     dma_fired_ = top_->dma_valid_i && top_->dma_ready_o;
+    started_ = top_->start_o;
     clock_.tick();
     now_++;
   }
+
+  void steps(int count) {
+    for (int i = 0; i < count; i++) step();
+  }
+
+  // the multiplier refuses every command while held
+  void hold_multiplier(bool hold) { hold_ready_ = hold; }
 
   // ---------------------------------------------------------------------------
   // Transfer port
@@ -339,23 +498,30 @@ class Bench {
     return get(top_->peek_data_o);
   }
 
-  // one lookup, answered by the response valid within four cycles
-  bool span_secret(int addr, int words) {
+  // One lookup, and the cycles to its response or -1. A second response
+  // within four cycles counts as a failure.
+  int span_lookup(int addr, int words, bool& secret) {
     top_->span_valid_i = 1;
     top_->span_addr_i = addr;
     top_->span_words_i = words;
+    span_responses_ = 0;
     step();
     top_->span_valid_i = 0;
-    for (int wait = 0; wait < 4; wait++) {
+    int latency = -1;
+    for (int wait = 1; wait <= 5; wait++) {
       top_->eval();
-      if (top_->span_rsp_valid_o) {
-        const bool secret = top_->span_secret_o;
-        step();
-        return secret;
+      if (top_->span_rsp_valid_o && latency < 0) {
+        secret = top_->span_secret_o;
+        latency = wait;
       }
       step();
     }
-    return true;
+    return span_responses_ == 1 ? latency : -1;
+  }
+
+  bool span_secret(int addr, int words) {
+    bool secret = true;
+    return span_lookup(addr, words, secret) < 0 ? true : secret;
   }
 
   // ---------------------------------------------------------------------------
@@ -372,7 +538,7 @@ class Bench {
     bool bit_mode = false;
   };
 
-  bool issue(const Insn& in) {
+  void offer(const Insn& in) {
     top_->req_valid_i = 1;
     top_->req_op_i = in.op;
     top_->req_ctx_i = in.ctx;
@@ -383,6 +549,10 @@ class Bench {
     top_->req_long_words_i = in.long_words;
     top_->req_index_i = in.index;
     top_->req_bit_mode_i = in.bit_mode;
+  }
+
+  bool issue(const Insn& in) {
+    offer(in);
     for (int i = 0; i < kLimit; i++) {
       step();
       if (req_fired_) {
@@ -418,7 +588,11 @@ class Bench {
     return false;
   }
 
-  bool error_seen() const { return error_seen_; }
+  int responses_left() const { return int(responses_.size()); }
+  void drop_responses() { responses_.clear(); }
+  bool started() const { return started_; }
+  bool lm_fired() const { return lm_fired_; }
+  bool req_fired() const { return req_fired_; }
   uint64_t now() const { return now_; }
 
  private:
@@ -431,7 +605,10 @@ class Bench {
   bool                        dma_secret_ = false;
   bool                        req_fired_ = false;
   bool                        dma_fired_ = false;
-  bool                        error_seen_ = false;
+  bool                        lm_fired_ = false;
+  bool                        started_ = false;
+  bool                        hold_ready_ = false;
+  int                         span_responses_ = 0;
 };
 
 }  // namespace
@@ -558,6 +735,90 @@ struct Checker {
   }
 };
 
+// a*b*R^-1 mod m at s words, with both operands cut to s words as the
+// multiplier takes them
+mpz_class montgomery(const mpz_class& a, const mpz_class& b, const mpz_class& m, int s) {
+  const mpz_class mask = (mpz_class(1) << (64 * s)) - 1;
+  const mpz_class r = mpz_class(1) << (64 * s);
+  mpz_class rinv;
+  mpz_invert(rinv.get_mpz_t(), r.get_mpz_t(), m.get_mpz_t());
+  return (a & mask) * (b & mask) % m * rinv % m;
+}
+
+// a plain product as the feed and the multiplier form it: A is read in whole
+// words of 256 bits up to its length, and both operands are cut to s words
+mpz_class plain_product(const mpz_class& a, int a_words, const mpz_class& b, int s) {
+  const mpz_class mask = (mpz_class(1) << (64 * s)) - 1;
+  const int feed_bits = 256 * ((a_words + 3) / 4);
+  const mpz_class fed = a & ((mpz_class(1) << feed_bits) - 1);
+  return (fed & mask) * (b & mask);
+}
+
+mpz_class odd_modulus(std::mt19937_64& rng, int s) {
+  const int bits = 64 * s;
+  return random_bits(rng, bits) | 1 | (mpz_class(1) << (bits - 1));
+}
+
+// loads context ctx with m of s words from region
+bool load_context(Bench& bench, int ctx, int region, const mpz_class& m, int s) {
+  const int n = (s + 3) / 4;
+  bench.write_value(region * kRegion, m, n);
+  Insn ld;
+  ld.op = LMODLD;
+  ld.ctx = ctx;
+  ld.a = region;
+  ld.words = n;
+  ld.long_words = s;
+  return bench.run(ld) == 0 && bench.wait_idle() && bench.mul().words[ctx] == s;
+}
+
+// Shadow of the regions that the product stream uses, one value of up to
+// eight words each, updated in issue order.
+struct Stream {
+  Bench& bench;
+  std::mt19937_64& rng;
+  mpz_class values[64];
+  mpz_class m[2];
+  int s[2] = {16, 12};
+
+  void fill(const std::vector<int>& regions) {
+    for (int r : regions) {
+      values[r] = random_bits(rng, 256 * kRegion);
+      bench.write_value(r * kRegion, values[r], kRegion);
+    }
+  }
+
+  // issues one product and updates the shadow as in-order execution would
+  bool issue(int op, int ctx, int a, int b, int d, int index = 0) {
+    const int n = (s[ctx] + 3) / 4;
+    Insn in{op, ctx, a, b, d, n, s[ctx], index};
+    mpz_class result;
+    if (op == LPMUL) {
+      result = plain_product(values[a], index, values[b], s[ctx]);
+    } else {
+      result = montgomery(values[a], op == LSQR ? values[a] : values[b], m[ctx], s[ctx]);
+    }
+    const int words = op == LPMUL ? 2 * n : n;
+    const mpz_class keep = values[d] >> (256 * words) << (256 * words);
+    values[d] = keep | result;
+    return bench.issue(in);
+  }
+
+  int wrong(const std::vector<int>& regions) {
+    int count = 0;
+    for (int r : regions) count += bench.read_value(r * kRegion, kRegion) != values[r];
+    return count;
+  }
+};
+
+const char* policy_name(Policy p) {
+  switch (p) {
+    case Policy::kReal: return "multiplier order";
+    case Policy::kFetchFirst: return "fetching rows first";
+    default: return "random rows";
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -600,15 +861,57 @@ int main(int argc, char** argv) {
       ok = ok && w == values[addr] && s == tags[addr];
     }
     tally.check(ok, "transfer port words and tags");
-    bool span_ok = true;
-    for (int i = 0; i < 64; i++) {
-      const int addr = int(rng() % 480);
-      const int words = 1 + int(rng() % 24);
+    // Spans at the edges of regions, banks and bnmem, then at random. Every
+    // lookup is answered once, two cycles after its request.
+    std::vector<std::pair<int, int>> spans = {
+        {0, 1},    {7, 1},   {8, 8},  {7, 2},    {504, 8}, {505, 7}, {481, 31}, {0, 31},
+        {255, 2},  {250, 12}, {16, 16}, {17, 15}, {511, 1}, {100, 0}, {248, 8},  {249, 31}};
+    for (int addr = 0; addr < 512; addr++) {
+      if (tags[addr]) {
+        spans.push_back({addr, 1});
+        spans.push_back({addr - std::min(addr, 9), 9});
+        spans.push_back({addr + 1, std::min(31, 511 - addr)});
+      }
+    }
+    for (int i = 0; i < 200; i++) spans.push_back({int(rng() % 512), int(rng() % 32)});
+    int wrong = 0, late = 0;
+    for (auto& span : spans) {
+      const int addr = span.first;
+      const int words = std::min(span.second, 512 - addr);
       bool expected = false;
       for (int j = 0; j < words; j++) expected = expected || tags[addr + j];
-      span_ok = span_ok && bench.span_secret(addr, words) == expected;
+      bool secret = !expected;
+      late += bench.span_lookup(addr, words, secret) != 2;
+      wrong += secret != expected;
     }
-    tally.check(span_ok, "span tag query");
+    tally.check(wrong == 0 && late == 0,
+                "span tag lookup over %zu spans: %d wrong, %d not answered once after two cycles",
+                spans.size(), wrong, late);
+
+    // lookups in consecutive cycles are answered in consecutive cycles
+    {
+      int tagged = 0;
+      while (!tags[tagged]) tagged++;
+      int clear = 0;
+      while (tags[clear]) clear++;
+      Vbn_tb_top* top = bench.top();
+      top->span_valid_i = 1;
+      top->span_addr_i = tagged;
+      top->span_words_i = 1;
+      bench.step();
+      top->span_addr_i = clear;
+      bench.step();
+      top->span_valid_i = 0;
+      top->eval();
+      bool ok = top->span_rsp_valid_o && top->span_secret_o;
+      bench.step();
+      top->eval();
+      ok = ok && top->span_rsp_valid_o && !top->span_secret_o;
+      bench.step();
+      top->eval();
+      ok = ok && !top->span_rsp_valid_o;
+      tally.check(ok, "span lookups in consecutive cycles");
+    }
 
     // every word written and half of them tagged before the scrub
     for (int addr = 0; addr < 512; addr++) {
@@ -923,8 +1226,292 @@ int main(int argc, char** argv) {
     bench.write_value(4 * kRegion, 0, 2);
   }
 
-  tally.check(!bench.error_seen(), "no product operand lost its bank");
+  // ===========================================================================
+  // Flush
+  // ===========================================================================
+
+  // Context 0 at s = 8, an exponent in E, a table at regions 32 to 63 and
+  // known values in the destinations, so that a dropped instruction shows.
+  {
+    const int s = 8;
+    const int n = 2;
+    const mpz_class m = odd_modulus(rng, s);
+    const mpz_class e = random_bits(rng, 512);
+    std::vector<mpz_class> table(16);
+    for (int w = 0; w < 16; w++) {
+      table[w] = random_bits(rng, 64 * s) % m;
+      bench.write_value((32 + 2 * w) * kRegion, table[w], n);
+    }
+    const mpz_class a = random_bits(rng, 64 * s) % m;
+    const mpz_class b = random_bits(rng, 64 * s) % m;
+    bench.write_value(2 * kRegion, a, n);
+    bench.write_value(3 * kRegion, b, n);
+    bench.write_value(4 * kRegion, e, 2);
+    bool ok = load_context(bench, 0, 0, m, s);
+    tally.check(ok, "flush cases: context 0 at s %d", s);
+
+    const mpz_class marker = random_bits(rng, 512);
+    auto mark = [&](int region) { bench.write_value(region * kRegion, marker, n); };
+    auto marked = [&](int region) { return bench.read_value(region * kRegion, n) == marker; };
+    auto cursor = [&](int top, bool bits) {
+      Insn cur;
+      cur.op = LCUR;
+      cur.a = 4;
+      cur.b = 32;
+      cur.index = top;
+      cur.bit_mode = bits;
+      return bench.run(cur) == 0;
+    };
+    auto bit_at = [&](int i) { return mpz_tstbit(e.get_mpz_t(), i) ? 1 : 0; };
+    auto window_at = [&](int pos) { return int(mpz_class((e >> pos) & 15).get_ui()); };
+
+    Insn copy{LCOPY, 0, 2, 0, 10, n};
+    Insn follow{LCOPY, 0, 3, 0, 11, n};
+    Insn cur{LCUR, 0, 4, 32, 0, n, s, 100, true};
+    Insn bit{LBIT, 0, 0, 0, 0, n};
+    Insn sel{LWSEL, 0, 0, 0, 10, n};
+    Insn mulw{LMULW, 0, 2, 0, 10, n, s};
+    Insn modld{LMODLD, 0, 0, 0, 0, n, s};
+    Insn mul{LMUL, 0, 2, 3, 10, n, s};
+    Insn sqr{LSQR, 0, 2, 0, 10, n, s};
+    Insn pmul{LPMUL, 0, 2, 3, 10, n, s, 4};
+
+    // Flushes in the cycle in which x would start, for one cycle or held. x
+    // and an instruction pushed in the flush cycle are dropped: neither
+    // answers, and the unit and the multiplier model end idle.
+    auto flush_at_start = [&](const Insn& x, int held) {
+      mark(10);
+      mark(11);
+      bench.wait_idle();
+      bench.drop_responses();
+      const int contexts = bench.mul().contexts_taken;
+      const int products = bench.mul().products_taken;
+      bool ok = bench.issue(x);
+      bench.top()->eval();
+      ok = ok && bench.top()->start_o;
+      bench.top()->flush_i = 1;
+      bench.offer(follow);
+      bench.step();
+      ok = ok && bench.req_fired() && !bench.started();
+      bench.top()->req_valid_i = 0;
+      bench.steps(held - 1);
+      bench.top()->flush_i = 0;
+      bench.steps(100);
+      ok = ok && bench.wait_idle() && bench.responses_left() == 0 && marked(10) && marked(11);
+      ok = ok && bench.mul().contexts_taken == contexts && bench.mul().products_taken == products;
+      return ok;
+    };
+
+    const struct {
+      const char* name;
+      Insn insn;
+    } classes[] = {{"stream", copy}, {"LCUR", cur},   {"LBIT", bit},   {"LWSEL", sel},
+                   {"LMULW", mulw},  {"LMODLD", modld}, {"LMUL", mul}, {"LSQR", sqr},
+                   {"LPMUL", pmul}};
+    for (int held : {1, 12}) {
+      for (const auto& c : classes) {
+        const bool bits = c.insn.op == LBIT || c.insn.op == LCUR;
+        bool ok = cursor(bits ? 300 : 508, bits);
+        ok = ok && flush_at_start(c.insn, held);
+        // the cursor neither moved nor stepped
+        if (bits) {
+          ok = ok && bench.run(bit) == bit_at(300) && bench.run(bit) == bit_at(299);
+        } else {
+          ok = ok && bench.run(sel) == 0 && bench.read_value(10 * kRegion, n) == table[window_at(508)];
+        }
+        // the unit runs on after the flush
+        ok = ok && bench.run(follow) == 0 && bench.read_value(11 * kRegion, n) == b;
+        tally.check(ok, "flush in the start cycle of %s, %s: dropped", c.name,
+                    held == 1 ? "one cycle" : "held");
+      }
+    }
+
+    // A flush in the cycle after the start finishes the instruction and drops
+    // the one behind it.
+    auto flush_after_start = [&](const Insn& x, int held, int& flags) {
+      mark(11);
+      bench.wait_idle();
+      bench.drop_responses();
+      bool ok = bench.issue(x);
+      bench.offer(follow);
+      bench.step();
+      ok = ok && bench.started() && bench.req_fired();
+      bench.top()->req_valid_i = 0;
+      bench.top()->flush_i = 1;
+      bench.steps(held);
+      bench.top()->flush_i = 0;
+      ok = ok && bench.wait_idle();
+      flags = bench.response(x.op);
+      ok = ok && flags >= 0 && bench.responses_left() == 0 && marked(11);
+      return ok;
+    };
+    {
+      int flags = -1;
+      bool ok = flush_after_start(copy, 1, flags) && bench.read_value(10 * kRegion, n) == a;
+      tally.check(ok, "flush after the start of a stream: finishes");
+
+      ok = cursor(300, true) && flush_after_start(bit, 12, flags) && flags == bit_at(300)
+        && bench.run(bit) == bit_at(299);
+      tally.check(ok, "flush after the start of LBIT: finishes");
+
+      ok = cursor(508, false) && flush_after_start(mulw, 12, flags)
+        && bench.read_value(10 * kRegion, n) == montgomery(a, table[window_at(508)], m, s)
+        && bench.run(sel) == 0 && bench.read_value(10 * kRegion, n) == table[window_at(504)];
+      tally.check(ok, "flush after the start of LMULW: finishes");
+
+      const int contexts = bench.mul().contexts_taken;
+      ok = flush_after_start(modld, 200, flags) && bench.mul().contexts_taken == contexts + 1
+        && bench.mul().modulus_chunks[0] == n;
+      tally.check(ok, "flush after the start of LMODLD: finishes");
+
+      // the cycle after the start is the one in which the feed takes it
+      ok = flush_after_start(mul, 12, flags)
+        && bench.read_value(10 * kRegion, n) == montgomery(a, b, m, s);
+      tally.check(ok, "flush as the feed takes a product: finishes");
+    }
+
+    // The multiplier takes a product in the flush cycle: the product finishes
+    // and the instruction queued behind it is dropped.
+    for (int held : {1, 12}) {
+      mark(11);
+      bench.wait_idle();
+      bench.drop_responses();
+      bench.hold_multiplier(true);
+      const int products = bench.mul().products_taken;
+      Insn reader{LCOPY, 0, 10, 0, 11, n};
+      bool ok = bench.issue(mul) && bench.issue(reader);
+      for (int i = 0; i < 20; i++) bench.step();
+      bench.top()->eval();
+      ok = ok && bench.top()->lm_valid_o && bench.mul().products_taken == products;
+      bench.hold_multiplier(false);
+      bench.top()->flush_i = 1;
+      bench.step();
+      ok = ok && bench.lm_fired() && bench.mul().products_taken == products + 1;
+      bench.steps(held - 1);
+      bench.top()->flush_i = 0;
+      ok = ok && bench.wait_idle() && bench.response(LMUL) == 0 && bench.responses_left() == 0;
+      ok = ok && bench.read_value(10 * kRegion, n) == montgomery(a, b, m, s) && marked(11);
+      tally.check(ok, "flush as the multiplier takes a product, %s: finishes",
+                  held == 1 ? "one cycle" : "held");
+    }
+
+    // a product still waiting for the multiplier when the flush ends
+    {
+      bench.wait_idle();
+      bench.drop_responses();
+      bench.hold_multiplier(true);
+      bool ok = bench.issue(sqr);
+      bench.steps(10);
+      bench.top()->flush_i = 1;
+      bench.steps(12);
+      bench.top()->flush_i = 0;
+      bench.steps(5);
+      bench.hold_multiplier(false);
+      ok = ok && bench.wait_idle() && bench.response(LSQR) == 0 && bench.responses_left() == 0
+        && bench.read_value(10 * kRegion, n) == montgomery(a, a, m, s);
+      tally.check(ok, "flush while a product waits for the multiplier: finishes");
+    }
+    for (int w = 0; w < 16; w++) bench.write_value((32 + 2 * w) * kRegion, 0, n);
+  }
+
+  // ===========================================================================
+  // Operand fetches of A and B from one bank
+  // ===========================================================================
+
+  // A plain product fetches a chunk of B in every cycle of its rows. With A
+  // in B's bank no cycle is left for the words of A beyond the two that the
+  // feed used to hold, so they are all read before the product starts.
+  for (const Policy policy : {Policy::kReal, Policy::kRandom}) {
+    bench.mul().policy = policy;
+    for (int s : {16, 32}) {
+      const int n = (s + 3) / 4;
+      const mpz_class m = odd_modulus(rng, s);
+      bool ok = load_context(bench, 0, 0, m, s);
+      for (int a_words : {s, s - 3, 9}) {
+        const mpz_class a = random_bits(rng, 64 * s);
+        const mpz_class b = random_bits(rng, 64 * s);
+        bench.write_value(8 * kRegion, a, n);
+        bench.write_value(10 * kRegion, b, n);
+        Insn pmul{LPMUL, 0, 8, 10, 12, n, s, a_words};
+        ok = ok && bench.run(pmul) == 0 && bench.wait_idle();
+        const bool right = bench.read_value(12 * kRegion, 2 * n) == plain_product(a, a_words, b, s);
+        tally.check(ok && right,
+                    "plain product at s %d, A of %d words in B's bank, %s: correct", s, a_words,
+                    policy_name(policy));
+      }
+    }
+  }
+
+  // Montgomery products of both contexts interleaved, every A and B in bank 0
+  // and every result in bank 1, so the prefetches of A compete with the chunks
+  // of B of all four products.
+  for (const Policy policy : {Policy::kReal, Policy::kFetchFirst, Policy::kRandom}) {
+    bench.mul().policy = policy;
+    Stream stream{bench, rng};
+    stream.m[0] = odd_modulus(rng, stream.s[0]);
+    stream.m[1] = odd_modulus(rng, stream.s[1]);
+    bool ok = load_context(bench, 0, 0, stream.m[0], stream.s[0])
+           && load_context(bench, 1, 1, stream.m[1], stream.s[1]);
+    const std::vector<int> regions = {4, 6, 8, 10, 12, 14, 16, 18, 40, 44, 48, 52};
+    stream.fill(regions);
+    bench.mul().max_busy = 0;
+    for (int round = 0; round < 3; round++) {
+      ok = ok && stream.issue(LMUL, 0, 4, 6, 40) && stream.issue(LMUL, 1, 8, 10, 44)
+        && stream.issue(LSQR, 0, 12, 0, 48) && stream.issue(LMUL, 1, 16, 18, 52);
+      ok = ok && bench.wait_idle() && bench.responses_left() == 4;
+      bench.drop_responses();
+      for (int r : {40, 44, 48, 52}) {
+        // results feed the next round from bank 0
+        const int back = r == 40 ? 4 : r == 44 ? 8 : r == 48 ? 12 : 16;
+        Insn copy{LCOPY, 0, r, 0, back, kRegion};
+        ok = ok && bench.run(copy) == 0;
+        stream.values[back] = stream.values[r];
+      }
+    }
+    const int wrong = stream.wrong(regions);
+    tally.record(ok && wrong == 0 && bench.mul().max_busy == 4,
+                 format("four products in flight in two contexts, A and B in one bank, %s: "
+                        "%d regions wrong, %d lanes busy at most",
+                        policy_name(policy), wrong, bench.mul().max_busy));
+  }
+
+  // Random product streams on random regions. Products of the two contexts
+  // overlap wherever their regions and banks allow.
+  for (const Policy policy : {Policy::kReal, Policy::kFetchFirst, Policy::kRandom}) {
+    bench.mul().policy = policy;
+    Stream stream{bench, rng};
+    stream.m[0] = odd_modulus(rng, stream.s[0]);
+    stream.m[1] = odd_modulus(rng, stream.s[1]);
+    bool ok = load_context(bench, 0, 0, stream.m[0], stream.s[0])
+           && load_context(bench, 1, 1, stream.m[1], stream.s[1]);
+    std::vector<int> regions;
+    for (int r = 2; r < 64; r++) regions.push_back(r);
+    stream.fill(regions);
+    bench.mul().max_busy = 0;
+    const int before = bench.mul().products_done;
+    for (int i = 0; i < 80 && ok; i++) {
+      const int ctx = int(rng() % 2);
+      const int pick = int(rng() % 10);
+      const int op = pick < 6 ? LMUL : pick < 9 ? LSQR : LPMUL;
+      const int a = regions[rng() % regions.size()];
+      const int b = regions[rng() % regions.size()];
+      const int d = regions[rng() % regions.size()];
+      ok = stream.issue(op, op == LPMUL ? 0 : ctx, a, b, d, 1 + int(rng() % stream.s[0]));
+    }
+    ok = ok && bench.wait_idle() && bench.responses_left() == 80;
+    bench.drop_responses();
+    const int wrong = stream.wrong(regions);
+    tally.record(ok && wrong == 0 && bench.mul().products_done == before + 80,
+                 format("random stream of 80 products, %s: %d regions wrong, %d lanes busy at "
+                        "most",
+                        policy_name(policy), wrong, bench.mul().max_busy));
+  }
+  bench.mul().policy = Policy::kReal;
+
+  tally.check(bench.mul().b_mismatches == 0, "every chunk of B fed alike in every row (%d differ)",
+              bench.mul().b_mismatches);
   tally.check(bench.mul().errors == 0, "multiplier model saw invertible moduli");
+  tally.check(!context->gotError(), "no assertion failed");
 
   bench.top()->final();
   return tally.finish("bn");

@@ -68,11 +68,11 @@ module bn_tb_top
   output logic     span_rsp_valid_o,
   output logic     span_secret_o,
 
-  output logic error_o,
+  output logic start_o,
 
-  input  logic                       peek_bank_i,
-  input  logic [BnBankAddrWidth-1:0] peek_addr_i,
-  output bn_word_t                   peek_data_o
+  input  logic                           peek_bank_i,
+  input  logic     [BnBankAddrWidth-1:0] peek_addr_i,
+  output bn_word_t                       peek_data_o
 );
 
   lzp_bn_req_t     req;
@@ -113,54 +113,56 @@ module bn_tb_top
     dma_req.data         = dma_data_i;
   end
 
-  assign rsp_op_o           = rsp.op;
-  assign rsp_flags_o        = rsp.flags;
-  assign lm_op_o            = lm_req.op;
-  assign lm_ctx_o           = lm_req.ctx;
-  assign lm_id_o            = lm_req.id;
-  assign lm_words_o         = lm_req.words;
-  assign lm_chunk_o         = lm_req.chunk;
-  assign lm_secret_o        = lm_req.secret;
-  assign lm_data_o          = lm_req.data;
-  assign lm_feed_a_o        = lm_req.feed_a;
+  assign rsp_op_o = rsp.op;
+  assign rsp_flags_o = rsp.flags;
+  assign lm_op_o = lm_req.op;
+  assign lm_ctx_o = lm_req.ctx;
+  assign lm_id_o = lm_req.id;
+  assign lm_words_o = lm_req.words;
+  assign lm_chunk_o = lm_req.chunk;
+  assign lm_secret_o = lm_req.secret;
+  assign lm_data_o = lm_req.data;
+  assign lm_feed_a_o = lm_req.feed_a;
   assign lm_feed_a_secret_o = lm_req.feed_a_secret;
-  assign lm_feed_b_o        = lm_req.feed_b;
+  assign lm_feed_b_o = lm_req.feed_b;
   assign lm_feed_b_secret_o = lm_req.feed_b_secret;
-  assign dma_rsp_secret_o   = dma_rsp.secret;
-  assign dma_rsp_data_o     = dma_rsp.data;
+  assign dma_rsp_secret_o = dma_rsp.secret;
+  assign dma_rsp_data_o = dma_rsp.data;
 
   // The written bits hide a stale macro word from every port, so the scrub's
   // own writes are read from the simulation model of the banks.
   assign peek_data_o = peek_bank_i ? u_bn.u_mem.gen_bank[1].u_ram.mem_q[peek_addr_i]
                                    : u_bn.u_mem.gen_bank[0].u_ram.mem_q[peek_addr_i];
 
+  // the head leaves the queue in this cycle
+  assign start_o = u_bn.start;
+
   lzp_bn u_bn (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_i      (req_valid_i),
-    .req_ready_o      (req_ready_o),
-    .req_i            (req),
-    .rsp_valid_o      (rsp_valid_o),
-    .rsp_o            (rsp),
-    .idle_o           (idle_o),
-    .flush_i          (flush_i),
-    .scrub_i          (scrub_i),
-    .scrub_busy_o     (scrub_busy_o),
-    .lm_valid_o       (lm_valid_o),
-    .lm_ready_i       (lm_ready_i),
-    .lm_req_o         (lm_req),
-    .lm_rsp_valid_i   (lm_rsp_valid_i),
-    .lm_rsp_i         (lm_rsp),
-    .dma_valid_i      (dma_valid_i),
-    .dma_ready_o      (dma_ready_o),
-    .dma_req_i        (dma_req),
-    .dma_rsp_valid_o  (dma_rsp_valid_o),
-    .dma_rsp_o        (dma_rsp),
-    .span_valid_i     (span_valid_i),
-    .span_i           ('{addr: span_addr_i, words: span_words_i}),
-    .span_rsp_valid_o (span_rsp_valid_o),
-    .span_secret_o    (span_secret_o),
-    .error_o          (error_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_valid_i     (req_valid_i),
+    .req_ready_o     (req_ready_o),
+    .req_i           (req),
+    .rsp_valid_o     (rsp_valid_o),
+    .rsp_o           (rsp),
+    .idle_o          (idle_o),
+    .flush_i         (flush_i),
+    .scrub_i         (scrub_i),
+    .scrub_busy_o    (scrub_busy_o),
+    .lm_valid_o      (lm_valid_o),
+    .lm_ready_i      (lm_ready_i),
+    .lm_req_o        (lm_req),
+    .lm_rsp_valid_i  (lm_rsp_valid_i),
+    .lm_rsp_i        (lm_rsp),
+    .dma_valid_i     (dma_valid_i),
+    .dma_ready_o     (dma_ready_o),
+    .dma_req_i       (dma_req),
+    .dma_rsp_valid_o (dma_rsp_valid_o),
+    .dma_rsp_o       (dma_rsp),
+    .span_valid_i    (span_valid_i),
+    .span_i          ('{addr: span_addr_i, words: span_words_i}),
+    .span_rsp_valid_o(span_rsp_valid_o),
+    .span_secret_o   (span_secret_o)
   );
 
 endmodule
