@@ -67,3 +67,13 @@ $(FORMAL_RUNS) $(MUTANT_RUNS): formal-%: formal-run-%
 	@$(call formal_status,$*)
 
 formal-mutants: $(MUTANT_RUNS)
+
+# the long-product feed of lzp_bn: fetches of A in time, the words fed, and
+# the cases that the two proofs cover
+BN_FEED_NAMES := bn_feed bn_feed_data bn_feed_cover
+
+.PHONY: formal-bn
+formal-bn: $(addprefix formal-run-,$(BN_FEED_NAMES))
+	@failed=0; \
+	  $(foreach n,$(BN_FEED_NAMES),{ $(call formal_status,$(n)); } || failed=1;) \
+	  test $$failed = 0 && echo "formal: bn feed passed"
