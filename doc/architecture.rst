@@ -475,7 +475,7 @@ Long responses                    lzp_bn to lzp_seq      ``lzp_bn_rsp_t``: opera
 Idle                              lzp_bn to lzp_seq      queue empty, no stream, product or scrub
 Flush, scrub request              lzp_seq to lzp_bn      level and one-cycle pulse, section Stops
                                                          and Scrub
-Scrub busy, error                 lzp_bn to lzp_seq      levels, section Stops and Scrub
+Scrub busy                        lzp_bn to lzp_seq      level, section Stops and Scrub
 Long mode                         lzp_bn to lzp_gfpmul   ``lzp_lm_req_t`` and ``lzp_lm_rsp_t``,
                                                          section Long Mode
 Long transfers                    lzp_seq to lzp_dma     DM_LLOAD and DM_LSTORE, with the
@@ -490,7 +490,7 @@ Transfer port                     lzp_dma and lzp_rand   ``lzp_bn_dma_req_t``: w
 Span tag port                     lzp_dma to lzp_bn      ``lzp_bn_span_req_t``: first word address
                                                          and word count, with a one-cycle valid. A
                                                          one-cycle response valid carries the OR of
-                                                         the tags one or two cycles later
+                                                         the tags two cycles later
 ================================  =====================  ==========================================
 
 ``lzp_dma`` and ``lzp_rand`` share the transfer port without an arbiter.
@@ -498,8 +498,8 @@ Span tag port                     lzp_dma to lzp_bn      ``lzp_bn_span_req_t``: 
 ready of ``lzp_dma`` low meanwhile. The programs never draw the blinding word
 while a transfer is outstanding, so the two never meet.
 
-The span tag port returns the OR of the tags of a span of words.
-``lzp_dma`` raises the request for one cycle, holds the span until the
+The span tag port returns the OR of the tags of a span of words two cycles
+after the request. ``lzp_dma`` raises the request for one cycle, holds the span until the
 response, and waits for the response pulse rather than counting cycles.
 
 Operand Memory
@@ -526,19 +526,18 @@ Each bank grants one access a cycle to the first requesting port in the
 order below.
 
 1. Scrub.
-2. Product operand fetches (B chunks, and A words that miss the feed's
-   cache).
-3. Prefetches of A, then product result writes. A prefetch goes ahead of a
-   result write in its bank.
+2. Fetches of B chunks.
+3. Prefetches of A of products in the multiplier, least recently served
+   first, then result writes, then prefetches of A of a product waiting to
+   start.
 4. Streams of ``lzp_bn_exec`` (writes, then reads of a, then reads of b).
 5. The transfer port.
 
 The plan put the result writes ahead of the operand reads. The fetches go
 first as built because the long-mode port has no stall on a fetch, and the
-results wait in a buffer of four chunks instead. A fetch that still finds
-its bank taken (by the scrub, or an A miss in the bank that B is read from)
-raises ``error_o`` of ``lzp_bn``, which ends the job with FAULT. The feed
-keeps two words of A per product, and no test has reached this error. A
+results wait in a buffer of four chunks instead. No fetch ever waits. The
+scrub runs only when the feed is empty, and a fetch of A is served from the
+feed's cache (section Long-Integer Unit). A
 stream that runs beside a product waits on the banks that the product
 takes, so its time depends on the products in flight, which depend on the
 instruction sequence only. The programs never overlap a transfer with long
@@ -602,12 +601,28 @@ bits and forms the table address as the table base plus two regions per
 window value, so the window value never leaves ``lzp_bn``. In bit mode it
 passes one bit to the sequencer as a flag for MODEXP_PUB.
 
-For a product, ``lzp_bn_feed`` takes the command into one of four slots and
-prefetches the 256-bit words of A into two cache words per slot. It hands
+For a product, ``lzp_bn_feed`` takes the command into one of four slots.
+Its cache holds eight words of A of 256 bits each. A Montgomery product uses
+two of them, the word in use and the next, and goes to the multiplier once
+its first word is held. A word of A is prefetched in a cycle in which no
+chunk of B is read from its bank. A product's rows of q*M read nothing, and
+it issues at least 3*ceil(s/4) + 1 of them between the first use of one word
+of A and the first use of the next. Prefetches are served least recently
+served product first, so each waits for at most three others and arrives in
+time, which ``make formal-bn`` proves at reduced size. A plain product waits
+for an empty feed and holds all of its A before it starts, and no other
+product is taken while it runs. A product goes to the multiplier only while
+no product there has its result in a bank that the other reads operands
+from, so no fetch or prefetch delays a result write and the buffer of four
+never fills. Words of A at and above its length read as zero. The feed hands
 the multiplier one 64-bit word a_i at a time, reads the B chunk of each row
-in the cycle after the multiplier asks for it, and writes the result chunks
-through a buffer of four. The result tag is set as section Secret Tags
-gives.
+in the cycle after the multiplier asks for it, and sets the result tag as
+section Secret Tags gives.
+
+Span tags are looked up beside bnmem from the tags of whole regions and of
+the words of the two end regions. A stream takes its tags in its first
+cycle, a product when it is handed to the feed, and the cursor's word when
+it is read.
 
 Long Montgomery Products
 ------------------------
@@ -859,16 +874,13 @@ fits the 2,500 cycles of the interface specification, to which the record
 writer adds its own delay.
 
 The sequencer raises the flush of ``lzp_bn`` one cycle after the stop and
-holds it until the job ends. ``lzp_bn`` drops the head of its queue when the
-flush arrives in the cycle in which that head starts, and puts it back in the
-next cycle if the flush is still high, except for a product that the
-multiplier takes in that cycle. Because a product is only issued to an idle
-unit, it starts in the cycle after its issue, which the registered flush can
-never meet. The drain waits for ``lzp_bn`` to be idle, and the scrub of bnmem
-is requested with the register-file scrub for every job with a long opcode,
-including one refused for its lengths. An error of ``lzp_bn`` stops the job
-with FAULT. The error holds until reset, so only its rising edge counts, and
-every later job runs as usual.
+holds it until the job ends. While the flush is high, ``lzp_bn`` starts
+nothing and drops every instruction that has not started, including one
+pushed in that cycle. The instruction in progress finishes. So does a
+product that has left the queue, whether it is waiting in the feed or
+running in the multiplier. The drain waits for ``lzp_bn`` to be idle, and
+the scrub of bnmem is requested with the register-file scrub for every job
+with a long opcode, including one refused for its lengths.
 
 Long-Integer Budgets
 --------------------

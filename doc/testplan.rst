@@ -964,7 +964,16 @@ tests in the table below. All of them are in ``make test``.
        LSET and LRANGE, back-to-back instructions, transfers beside a
        stream, the cursor in bit and window mode, LMODLD, LMUL and LSQR
        through the feed against a model of the long-mode port, the tag rules
-       and the scrub of every word, tag and macro word.
+       and the scrub of every word, tag and macro word. A flush in the start
+       cycle of every instruction class, held and for one cycle, and as the
+       multiplier takes a product; up to four products in two contexts
+       under three row orders; plain products whose A lies in the bank of
+       B; random streams of 80 products; span tag lookups at region, bank
+       and end edges, with their latency.
+   * - ``make formal-bn``
+     - Proofs of the product feed at reduced size: every fetch of A finds
+       its word in the cache or arriving, the result buffer never
+       overflows, and every fetch gets the right word of A and chunk of B.
    * - ``make test-gfpmul-long``
      - The long mode of ``lzp_gfpmul`` against GMP, both contexts, plain
        products and the periods of section Long Mode of the architecture.

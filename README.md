@@ -261,11 +261,10 @@ listed failure does not fail CI. One case is listed there now
 | Item | Reason |
 |---|---|
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
-| `lzp_bn` drops the head of its queue when a flush arrives in the cycle in which that head starts | the head runs on, and a flush held into the next cycle puts it back, except for a product taken by the multiplier in that cycle. The sequencer holds the flush from the cycle after the stop and issues products and context loads only to an idle unit, which never meets that case (Lanzhou-PKA Architecture, section Stops and Scrub) |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
 | The equal-count rule for MODEXP at 2,048 bits has run over 16 jobs for each PRIME setting, not over 200 (`make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, one count in each pair) | a job takes about 1.4 million cycles, so the 400 jobs of the two pairs take about 26 CPU hours of simulation, which did not fit the time of this change. CI runs both pairs at 2 jobs. `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, the count class cases `modexp_count_rule` and `modexp_check_order` compare jobs of one class, and `modexp_ignored_fields` compares jobs that differ in ignored fields |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
-| `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. The product feed keeps two 256-bit words of A per product and raises `error_o` when a fetch of A misses them while B is read from the same bank, which no test reaches |
+| `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. A product goes to the multiplier only while no product there has its result in a bank that the other reads operands from, and a plain product runs alone, which allows less overlap than the multiplier could take; the programs issue products to an idle unit only, so no count changes |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
@@ -273,7 +272,6 @@ listed failure does not fail CI. One case is listed there now
 | The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
 | The testbench's status cover points stop at status 14 | OPERAND_INVALID and LENGTH_ERROR are checked by the cases but counted by no cover point, and no cover point counts the long opcodes |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
-| `lzp_bn` looks up the tags of a span by 155 reads of the 512-bit tag vector at variable indices | the synthesis tool attributes about 5 % of the top's gates to that function; a range mask would be smaller. Its span port is tied off at the top, so `lzp_dma` does not use it (see the row on long stores) |
 | The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
