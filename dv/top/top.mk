@@ -157,3 +157,25 @@ CONST_P521    := const_secp521r1_sign const_secp521r1_ecdh const_secp521r1_pmul 
 test-const-p521:
 	+@$(TOP_LOCKED_BUILD)
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_P521)
+
+# ---------------------------------------------------------------------------
+# Simulation speed
+# ---------------------------------------------------------------------------
+
+# One job of the MODEXP pair, as test-const-long-int runs 400 of them, outside
+# CI. The figure is user and system CPU time, which a loaded machine inflates
+# less than wall time.
+TOP_SPEED_CASE := const_modexp_2048
+TOP_SPEED_LOG  := $(TOP_BUILD)/speed.log
+
+.PHONY: top-speed
+
+top-speed:
+	+@$(TOP_LOCKED_BUILD)
+	@bash -c 'TIMEFORMAT="%3U %3S"; { time $(TOP_BIN) +test=$(TOP_SPEED_CASE) +jobs=1 \
+	  +verilator+rand+reset+2 +verilator+seed+7 > $(TOP_SPEED_LOG) 2>&1; } 2> $(TOP_SPEED_LOG).time' \
+	  || { tail -3 $(TOP_SPEED_LOG); echo "top-speed: $(TOP_SPEED_CASE) failed"; exit 1; }
+	@cycles=$$(sed -n 's/^PASS $(TOP_SPEED_CASE) (\([0-9]*\) cycles.*/\1/p' $(TOP_SPEED_LOG)); \
+	  read user system < $(TOP_SPEED_LOG).time; \
+	  test -n "$$cycles" -a -n "$$system" || { echo "top-speed: no PASS line or time in $(TOP_SPEED_LOG)"; exit 1; }; \
+	  awk -v c=$$cycles -v u=$$user -v s=$$system 'BEGIN { printf "top-speed: $(TOP_SPEED_CASE) +jobs=1, %d cycles in %.1f CPU seconds, %.0f cycles per second\n", c, u + s, c / (u + s) }'
