@@ -445,11 +445,31 @@ module lzp_rand
   a_candidates_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StDraw |-> cand_q < count_q && word_q < words_q);
+
+  // A word taken by a blinding draw is followed by BlindSteps cycles in StMul,
+  // AddChunks in StAdd and then the scalar. The steps are counted down here,
+  // not written as consecutive repetitions, because a repetition moves every
+  // assertion of the design to the simulator's slow path.
+  localparam int unsigned BlindLeftWidth = $clog2(BlindSteps + AddChunks + 2);
+
+  logic [BlindLeftWidth-1:0] blind_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blind_left_q <= '0;
+    end else if (state_q == StDraw && op_q == RN_BLIND && ent_fire) begin
+      blind_left_q <= BlindLeftWidth'(BlindSteps + AddChunks + 1);
+    end else if (blind_left_q != '0) begin
+      blind_left_q <= blind_left_q - 1'b1;
+    end
+  end
+
   a_blind_fixed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StDraw && op_q == RN_BLIND && ent_fire
-      |=> (state_q == StMul) [* BlindSteps] ##1 (state_q == StAdd) [* AddChunks]
-          ##1 scalar_valid_o);
+    blind_left_q != '0
+      |-> (32'(blind_left_q) > AddChunks + 1) ? state_q == StMul
+        : (32'(blind_left_q) > 1) ? state_q == StAdd : scalar_valid_o);
+
   a_error_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.flags[FlagError] |-> rsp_o.data == '0);

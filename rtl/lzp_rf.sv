@@ -184,10 +184,32 @@ module lzp_rf
   ) && (!wr_en_i || !$isunknown(
       wr_addr_i
   )));
+
+  // The scrub length is counted down here, not written as a consecutive
+  // repetition, because a repetition moves every assertion of the design to
+  // the simulator's slow path, which made the top level ten times slower.
+  localparam int unsigned ScrubLeftWidth = $clog2(NumRegs);
+
+  logic                      scrub_seen_q;
+  logic [ScrubLeftWidth-1:0] scrub_left_q;
+
+  always_ff @(posedge clk_i) begin
+    scrub_seen_q <= scrub_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_left_q <= '0;
+    end else if (scrub_q && !scrub_seen_q && !scrub_req_i) begin
+      scrub_left_q <= ScrubLeftWidth'(NumRegs - 1);
+    end else if (scrub_left_q != '0) begin
+      scrub_left_q <= scrub_left_q - 1'b1;
+    end
+  end
+
   a_scrub_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      scrub_q
-  ) && !scrub_req_i |-> scrub_q [* NumRegs]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_left_q != '0 |-> scrub_q);
+
   a_scrub_clears_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(scrub_q) |-> tag_q == '0);
 `endif
