@@ -228,16 +228,19 @@ void AxiMemory::check_traffic_class(const Burst& burst, bool is_write) const {
 
 int AxiMemory::pick(std::deque<Burst>& queue, uint64_t cycle) {
   // the oldest burst of each ID is eligible, and with reordering any of them
-  std::set<int> seen;
-  std::vector<int> eligible;
+  constexpr int Ids = 16;  // four ID bits on the memory port
+  uint32_t seen = 0;
+  std::array<int, Ids> eligible;
+  uint32_t count = 0;
   for (size_t i = 0; i < queue.size(); ++i) {
-    if (seen.count(queue[i].id)) continue;
-    seen.insert(queue[i].id);
-    if (queue[i].due <= cycle) eligible.push_back(static_cast<int>(i));
+    uint32_t bit = 1u << queue[i].id;
+    if (seen & bit) continue;
+    seen |= bit;
+    if (queue[i].due <= cycle) eligible[count++] = static_cast<int>(i);
     if (!reorder) break;
   }
-  if (eligible.empty()) return -1;
-  return eligible[random_.below(static_cast<uint32_t>(eligible.size()))];
+  if (!count) return -1;
+  return eligible[random_.below(count)];
 }
 
 void AxiMemory::drive(Dut* dut) {
