@@ -187,7 +187,7 @@ module lzp_rf
 
   // The scrub length is counted down here, not written as a consecutive
   // repetition, because a repetition moves every assertion of the design to
-  // the simulator's slow path, which made the top level ten times slower.
+  // the simulator's slow path.
   localparam int unsigned ScrubLeftWidth = $clog2(NumRegs);
 
   logic                      scrub_seen_q;
