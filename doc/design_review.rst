@@ -242,3 +242,103 @@ in ``make test-top-long-int``, outside ``make test`` and CI.
        ``modexp_<bits>`` print the record and port count of each job, and
        ``make test-seq-modexp`` prints counts for its own model of the
        memory port, but none of these is compared with a budget or recorded.
+
+4. Findings of the Code Review of the Long-Integer Stage
+========================================================
+
+The RTL and testbench of the first long-integer stage were read against the
+architecture and the specification after they were built. The findings are
+listed in the table below with the change made and the test that covers
+each. Unlike those of sections 2 and 3, these are faults of the built
+design or of its tests, and each covering test was run on the changed RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - C1
+     - A flush in the cycle in which the head of the ``lzp_bn`` queue starts
+       dropped the head while it still ran, and a one-cycle flush
+       underflowed the queue count, after which the unit ran stale entries.
+       Only the sequencer's one-cycle delay of the flush hid it.
+     - medium
+     - While the flush is high the unit starts nothing and drops every
+       instruction that has not started. What has started finishes, a
+       product taken by the feed or the multiplier included.
+     - ``make test-bn``: a flush in the start cycle of every instruction
+       class, held and for one cycle, and as the multiplier takes a product
+   * - C2
+     - A fetch of A that missed the feed's two-word cache while B was read
+       from the same bank got B's data. The sticky error flag was seen by
+       the sequencer only on its first rise, so a later occurrence ended no
+       job.
+     - high
+     - A is prefetched in rows of q*M, which read nothing, least recently
+       served product first and ahead of result writes. A plain product
+       holds all of its A before it starts. No fetch waits, and the error
+       output is removed.
+     - ``make test-bn``: plain products with A in the bank of B, four
+       products in two contexts, random streams of 80 products. Proofs
+       ``bn_feed`` and ``bn_feed_data`` of ``make formal-bn``
+   * - C3
+     - The tag lookup of a span walked every offset of the 512-bit tag
+       vector at a variable index, six times in the decode, and sat on the
+       unit's worst path.
+     - low
+     - Lookups beside bnmem from a tag summary per region and the words of
+       the two end regions, fed from registers. ``make synth-unit
+       UNIT=lzp_bn`` went from 47,809 to 40,310 cells.
+     - ``make test-bn``: span tag lookups over 309 spans at region, bank
+       and end edges
+   * - C4
+     - The span port of ``lzp_bn`` was tied off at the top, so a long store
+       read every word of its area twice, once for its tags and once for
+       its data.
+     - low
+     - ``lzp_dma`` looks up the tags of the whole area at the span port
+       before AW and reads each word once.
+     - ``make test-dma``: ``long_store_lookup``, ``long_tag_after_lookup``,
+       ``long_store_tagged``, and the one-lookup and one-read checks of
+       every long case
+   * - C5
+     - ``lzp_dma_write`` allowed 8 writes outstanding, twice the
+       specification's limit of 4, and its rule of reserving room for two
+       bursts would have held back a record, a split store and a store at a
+       limit of 4.
+     - medium
+     - The limit is ``Cfg.MaxWritesInFlight`` (4), and a write waits only
+       for the room of the bursts it needs.
+     - ``make test-dma``: ``write_limit``, ``write_limit_whole`` and
+       ``write_limit_mixed``; ``port_writes_bound`` in every top-level case
+   * - C6
+     - Logic computed and never used: the signal ``fault`` of ``lzp_bn``,
+       sinks that hid used signals in ``lzp_bn`` and ``lzp_bn_exec``, and
+       the store ring register of ``lzp_dma_write``.
+     - low
+     - Removed.
+     - ``make lint`` with Verilator's unused-signal warnings on
+   * - C7
+     - ``lzp_gfpmul_long`` held about 800 lines of logic, past the house
+       limit of about 600.
+     - low
+     - Split into modules for the contexts and modulus buffer, the lanes
+       and row stages, the accumulators, the quotient digit and the final
+       pass, with the behaviour at the ports unchanged.
+     - ``make test-gfpmul-long`` with the same periods and drains, and
+       ``make test-seq-modexp`` with the same counts
+   * - C8
+     - The memory model answered a whole burst with one response, so no
+       case gave one bad beat among good ones in a long transfer.
+     - medium
+     - The model answers a chosen read beat and a chosen write burst with
+       SLVERR or DECERR. Four cases at 2,048 bits put the error on a middle
+       beat of a long load and on the B response of each burst of a split
+       long store.
+     - Top-level ``modexp_bus_error_beat_slverr``,
+       ``modexp_bus_error_beat_decerr``, ``modexp_bus_error_burst_slverr``
+       and ``modexp_bus_error_burst_decerr``
