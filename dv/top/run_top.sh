@@ -32,9 +32,20 @@ if [ -z "$cases" ]; then
   exit 1
 fi
 
-# cases left out of this run
+# cases named for this run, or left out of it
 # A name the list does not hold fails the run, because a case renamed or
-# moved to another list would otherwise run without notice.
+# moved to another list would otherwise run without notice, or not at all.
+if [ -n "${TOP_ONLY:-}" ]; then
+  for name in $TOP_ONLY; do
+    if ! grep -qx -- "$name" <<< "$cases"; then
+      echo "top: $name, to be run, is not a $group case"
+      echo "top: 0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  cases=$(printf '%s\n' $TOP_ONLY | sort -u)
+  echo "top: only these $group cases: $(echo $cases)"
+fi
 if [ -n "${TOP_SKIP:-}" ]; then
   for name in $TOP_SKIP; do
     if ! grep -qx -- "$name" <<< "$cases"; then
