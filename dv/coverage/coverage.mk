@@ -14,8 +14,10 @@ COV_LONGEST    := test-top-long-int test-seq-rtl test-top test-seq
 # constant-count pairs (LONG_INT_PAIRS=0 below).
 COV_ALL         = $(filter-out test-top-long test-const,$(TOP_TESTS)) $(filter-out test-seq-long,$(UNIT_TESTS))
 COV_TOP        := test-top test-top-long-int
-# The longer long-integer cases of CI run about three times slower with
-# coverage, so the coverage runs leave them out and count only the others.
+# The longer long-integer cases run about three times slower with coverage,
+# so the coverage runs leave them out and count only the others. CI runs
+# all of them but modexp_corner_values under the simulator
+# (test-top-long-int-ci in top.mk).
 COV_LONG_INT_SKIP := modexp_1024 modexp_bus_error_33_beats modexp_then_point_mul modexp_pub_2048 \
                      modexp_corner_values modexp_count_rule modexp_length_edges modexp_blinding_words
 COV_TESTS      ?= $(foreach test,$(COV_LONGEST),$(filter $(test),$(COV_ALL))) $(filter-out $(COV_LONGEST),$(COV_ALL))

@@ -58,6 +58,29 @@ test-top-long:
 	+@$(TOP_LOCKED_BUILD)
 	@TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long $(TOP_KNOWN) $(TOP_OBJ) $(TOP_FAULT_BIN)
 
+# ---------------------------------------------------------------------------
+# CI share of the long cases
+# ---------------------------------------------------------------------------
+
+# CI leaves out the long cases that repeat, on a wider field or for longer,
+# what the cases it runs check: the long random stress, the P-521 scalar
+# edges (those of P-256 and secp128r2 run, and test-seq-long runs the P-521
+# edges on the sequencer), the 200-job count of cycles_constant_200 (the
+# constant-count pairs of sect163k1 run at 200 jobs) and the P-521 figures
+# but SIGN, whose target it checks. test-top-long runs them all.
+TOP_LONG_CI_OUT := stress_long_1 stress_long_2 stress_long_3 \
+                   scalar_edges_secp521r1_memory scalar_edges_secp521r1_slot \
+                   scalar_edges_secp521r1_ecdh scalar_edges_secp521r1_sign \
+                   cycles_constant_200 cycles_prime_ops_secp521r1 cycles_ecdh_keygen_secp521r1 \
+                   cycles_verify_secp521r1
+
+.PHONY: test-top-long-ci
+
+test-top-long-ci:
+	+@$(TOP_LOCKED_BUILD)
+	@TOP_SKIP="$(TOP_LONG_CI_OUT)" TOP_JOBS=$(TOP_JOBS) \
+	  bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long $(TOP_KNOWN) $(TOP_OBJ) $(TOP_FAULT_BIN)
+
 TOP_RULE := =============================================================================
 
 # The cycles of every passed case, and of one job of every constant-count
@@ -89,7 +112,7 @@ CONST_SLICES  ?= 8
 CONST_JOBS    ?= 200
 CONST_RUN      = TOP_JOBS=$(CONST_SLICES) bash $(TOP_DIR)/run_const.sh $(TOP_BIN) $(TOP_OBJ)
 
-# CI runs the cheap pairs at 200 jobs and the rest at CONST_CI_SHORT jobs.
+# test-const runs the cheap pairs at 200 jobs and the rest at CONST_CI_SHORT jobs.
 CONST_CI_FULL  := const_sect163k1_keygen const_sect163k1_sign const_sect163k1_pmul \
                   const_sect163k1_ecdh const_sect163k1_ecdh_cofactor
 CONST_CI_SHORT ?= 2
@@ -104,6 +127,22 @@ test-const:
 	@$(CONST_RUN) $(CONST_CI_SHORT) $(CONST_CI_SHORT) \
 	  $$($(TOP_BIN) +list=const | grep -vx $(addprefix -e ,$(CONST_CI_FULL)))
 
+# CI runs one pair of each program class: the five binary-curve programs on
+# sect163k1 at CONST_JOBS, then the five prime-curve programs on secp128r2
+# and X25519 at CONST_CI_SHORT jobs in as many processes. The other curves
+# run the same programs, and test-const and test-const-full run their pairs.
+CONST_CI_PAIRS := const_secp128r2_keygen const_secp128r2_sign const_secp128r2_pmul \
+                  const_secp128r2_ecdh const_secp128r2_ecdh_cofactor const_curve25519_x25519
+
+.PHONY: test-const-ci
+
+test-const-ci:
+	+@$(TOP_LOCKED_BUILD)
+	@status=0; \
+	  $(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_CI_FULL) || status=1; \
+	  $(CONST_RUN) $(CONST_CI_SHORT) $(CONST_CI_SHORT) $(CONST_CI_PAIRS) || status=1; \
+	  exit $$status
+
 # every pair at 200 jobs, outside CI; CONST_CASES names a subset
 CONST_CASES   ?=
 test-const-full:
@@ -115,11 +154,11 @@ test-const-full:
 # Long-integer programs (interface specification, section 12)
 # ---------------------------------------------------------------------------
 
-# CI runs every long-int case but those of LONG_INT_SLOW, then the two
-# constant-count pairs at LONG_INT_CONST_JOBS jobs in as many processes. A
-# name in LONG_INT_SLOW that the list does not hold fails the run.
-# test-top-long-int-full runs every case and the same pairs, outside CI, and
-# test-const-long-int runs the pairs at CONST_JOBS (200) in CONST_SLICES.
+# test-top-long-int runs every long-int case but those of LONG_INT_SLOW, then
+# the two constant-count pairs at LONG_INT_CONST_JOBS jobs in as many
+# processes. A name in LONG_INT_SLOW that the list does not hold fails the
+# run. test-top-long-int-full runs every case and the same pairs, outside CI,
+# and test-const-long-int runs the pairs at CONST_JOBS (200) in CONST_SLICES.
 # The coverage runs set LONG_INT_PAIRS=0 and run the cases alone.
 LONG_INT_SLOW       := modexp_2048 modexp_3072 modexp_4096 modexp_4096_exp_full modexp_pub_3072 modexp_pub_4096
 LONG_INT_CONST_JOBS ?= 2
@@ -127,16 +166,28 @@ LONG_INT_PAIRS      ?= 1
 
 TOP_TESTS += test-top-long-int
 
-.PHONY: test-top-long-int test-top-long-int-full test-const-long-int
+.PHONY: test-top-long-int test-top-long-int-ci test-top-long-int-full test-const-long-int
 
 LONG_INT_RUN = status=0; \
-	TOP_SKIP="$(LONG_INT_SKIP)" TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-int $(TOP_KNOWN) $(TOP_OBJ) || status=1; \
+	TOP_ONLY="$(LONG_INT_ONLY)" TOP_SKIP="$(LONG_INT_SKIP)" TOP_JOBS=$(TOP_JOBS) \
+	  bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-int $(TOP_KNOWN) $(TOP_OBJ) || status=1; \
 	$(if $(filter 1,$(LONG_INT_PAIRS)),$(CONST_RUN) $(LONG_INT_CONST_JOBS) $(LONG_INT_CONST_JOBS) \
 	  $$($(TOP_BIN) +list=long-int-const) || status=1;) \
 	exit $$status
 
 test-top-long-int: LONG_INT_SKIP = $(LONG_INT_SLOW)
 test-top-long-int:
+	+@$(TOP_LOCKED_BUILD)
+	@$(LONG_INT_RUN)
+
+# CI runs each long-integer case at most once. The coverage runs take the
+# shorter ones, and test-top-long-int-ci those that the coverage runs leave
+# out (COV_LONG_INT_SKIP in coverage.mk) but the longest, and the two pairs.
+LONG_INT_CI_OUT := $(LONG_INT_SLOW) modexp_corner_values
+
+test-top-long-int-ci: LONG_INT_ONLY = $(filter-out $(LONG_INT_CI_OUT),$(COV_LONG_INT_SKIP))
+test-top-long-int-ci:
+	@test -n "$(LONG_INT_ONLY)" || { echo "top: no long-integer case for CI"; echo "top: 0 passed, 1 failed"; exit 1; }
 	+@$(TOP_LOCKED_BUILD)
 	@$(LONG_INT_RUN)
 
