@@ -20,7 +20,7 @@ FORMAL_NAMES := $(patsubst formal/%.sby,%,$(FORMAL_SBY)) $(MUTANT_QUICK)
 # the planted-bug verdicts can wait for one proof without a second run of it
 PROOF_RUNS   := $(addprefix formal-run-,$(FORMAL_NAMES) $(filter-out $(MUTANT_QUICK),$(MUTANT_NAMES)))
 
-.PHONY: formal formal-check formal-mutant-copies formal-mutants $(FORMAL_RUNS) $(MUTANT_RUNS) $(PROOF_RUNS)
+.PHONY: formal formal-ci formal-check formal-mutant-copies formal-mutants $(FORMAL_RUNS) $(MUTANT_RUNS) $(PROOF_RUNS)
 FORMAL_TARGETS += formal
 
 # sby takes its file list relative to the working directory, so it runs in
@@ -60,6 +60,15 @@ $(PROOF_RUNS): formal-run-%: formal-check formal-mutant-copies
 formal: $(addprefix formal-run-,$(FORMAL_NAMES))
 	@failed=0; \
 	  $(foreach n,$(FORMAL_NAMES),{ $(call formal_status,$(n)); } || failed=1;) \
+	  test $$failed = 0 && echo "formal: passed"
+
+# CI leaves the planted-bug proofs to make mutants-ci, which runs one only
+# when its row runs.
+FORMAL_CI := $(filter-out $(MUTANT_NAMES),$(FORMAL_NAMES))
+
+formal-ci: $(addprefix formal-run-,$(FORMAL_CI))
+	@failed=0; \
+	  $(foreach n,$(FORMAL_CI),{ $(call formal_status,$(n)); } || failed=1;) \
 	  test $$failed = 0 && echo "formal: passed"
 
 # one proof
