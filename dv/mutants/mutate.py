@@ -7,11 +7,15 @@
 draw: picks lines of rtl/ once with shuf (fixed random source), half of them in
 control logic, and picks each line's fault from a fixed operator list. Rows are
 appended to mutants.tsv, never redrawn.
-run:  applies each enabled row to a copy of the tree and runs the row's test.
+run:  applies each enabled row to a copy of the tree and runs the row's test,
+with --changed only the rows of units whose RTL differs from the record of the
+last full run, and with --full every row of the table.
+record: writes that record (baseline.txt) after a full run that passed.
 follow: moves each row whose line has moved (or was only re-spaced) to the one
 line of rtl/ that holds its text, and lists the rows whose text is gone.
 """
 import argparse
+import hashlib
 import os
 import re
 import select
@@ -28,6 +32,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled.txt")
 WAIVERS = os.path.join(HERE, "waivers.tsv")
 PROVED = os.path.join(HERE, "proved.tsv")
+BASELINE = os.path.join(HERE, "baseline.txt")
 HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
 
 # fixed operator list, tried in this order on a drawn line
@@ -262,7 +267,9 @@ def run_test(work, test, timeout):
     # Line buffering lets the first failing line show at once. The job server
     # is left out, so the test keeps to the slots its row took.
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-    env.update(TOP_FAIL_FAST="1", TOP_JOBS=str(TOP_JOBS))
+    # One top-level build with the fault injector in place of two, because the
+    # build costs more than the few cases that a planted bug lets run.
+    env.update(TOP_FAIL_FAST="1", TOP_JOBS=str(TOP_JOBS), TOP_FAULT_SEPARATE="0")
     process = subprocess.Popen(["stdbuf", "-oL", "-eL", "make", "-s", test], cwd=work,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True, env=env)
@@ -381,72 +388,293 @@ def read_set(path, column=0):
                 for line in handle.read().splitlines()[1:] if line}
 
 
-def selected(args):
+# ---------------------------------------------------------------------------
+# RTL of each unit against the last full run
+# ---------------------------------------------------------------------------
+
+class Unusable(Exception):
+    """A record or table that cannot be used, which fails the run."""
+
+
+def blob(data):
+    """Git's blob hash of a file's bytes, as git rev-parse COMMIT:FILE gives it."""
+    return hashlib.sha1(b"blob %d\0" % len(data) + data).hexdigest()
+
+
+def unit_files(unit, names):
+    return sorted(name for name in names
+                  if name == "lzp_%s.sv" % unit or (name.startswith("lzp_%s_" % unit) and name.endswith(".sv")))
+
+
+def rtl_blobs(commit=None):
+    """Blob of every .sv file of rtl/, in the tree or in a commit."""
+    if not commit:
+        blobs = {}
+        for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+            if name.endswith(".sv"):
+                with open(os.path.join(ROOT, "rtl", name), "rb") as handle:
+                    blobs[name] = blob(handle.read())
+        return blobs
+    listing = subprocess.run(["git", "ls-tree", commit, "rtl/"], cwd=ROOT, capture_output=True, text=True)
+    if listing.returncode != 0 or not listing.stdout.strip():
+        raise Unusable("git ls-tree %s rtl/ failed: %s" % (commit, listing.stderr.strip()))
+    blobs = {}
+    for line in listing.stdout.splitlines():
+        info, path = line.split("\t", 1)
+        if path.endswith(".sv"):
+            blobs[os.path.basename(path)] = info.split()[2]
+    return blobs
+
+
+def unit_blobs(table, blobs):
+    """Blobs grouped by the units of the table, and the files of no unit under '-'.
+
+    Every row must name a file of its own unit, so that a change to the
+    row's line always marks its unit changed."""
+    units = {}
+    for row in table:
+        ident, unit, path = row[0], row[1], row[3]
+        files = unit_files(unit, blobs)
+        if not files:
+            raise Unusable("unit %s of row %s has no file rtl/lzp_%s.sv or rtl/lzp_%s_*.sv" % (unit, ident, unit, unit))
+        if os.path.dirname(path) != "rtl" or os.path.basename(path) not in files:
+            raise Unusable("row %s names %s, which is not a file of unit %s" % (ident, path, unit))
+        units[unit] = {"rtl/" + name: blobs[name] for name in files}
+    owned = {path for files in units.values() for path in files}
+    rest = {"rtl/" + name: value for name, value in blobs.items() if "rtl/" + name not in owned}
+    if rest:
+        units["-"] = rest
+    return units
+
+
+def read_baseline():
+    """The source line of the record and its blobs by unit."""
+    if not os.path.exists(BASELINE):
+        raise Unusable("no record of the last full run in %s" % os.path.relpath(BASELINE, ROOT))
+    source = ""
+    units = {}
+    with open(BASELINE) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if text.startswith("# source: "):
+                source = text[len("# source: "):]
+            if not text.strip() or text.startswith("#") or text == "unit\tfile\tblob":
+                continue
+            fields = text.split("\t")
+            if len(fields) != 3 or not re.fullmatch(r"[0-9a-f]{40}", fields[2]):
+                raise Unusable("line %d of %s cannot be read" % (number, os.path.relpath(BASELINE, ROOT)))
+            units.setdefault(fields[0], {})[fields[1]] = fields[2]
+    if not source or not units:
+        raise Unusable("%s has no source line or no file" % os.path.relpath(BASELINE, ROOT))
+    return source, units
+
+
+def write_baseline(units, source):
+    rule = "# " + "=" * 77
+    with open(BASELINE, "w") as handle:
+        handle.write("%s\n# baseline.txt : unit RTL at the last full planted-bug run\n%s\n\n" % (rule, rule))
+        handle.write("# Written by mutate.py record (make mutants-record), not by hand. Unit '-'\n"
+                     "# holds the files of no unit of the table, which mark no unit changed.\n")
+        handle.write("# source: %s\n\nunit\tfile\tblob\n" % source)
+        for unit in sorted(units, key=lambda name: (name == "-", name)):
+            for path in sorted(units[unit]):
+                handle.write("%s\t%s\t%s\n" % (unit, path, units[unit][path]))
+
+
+def changes(table):
+    """Units whose files differ from the record, and changed files of no unit."""
+    source, before = read_baseline()
+    now = unit_blobs(table, rtl_blobs())
+    changed = sorted(unit for unit in now if unit != "-" and before.get(unit) != now[unit])
+    old, new = before.get("-", {}), now.get("-", {})
+    shared = sorted(path for path in set(old) | set(new) if old.get(path) != new.get(path))
+    return source, changed, shared
+
+
+# ---------------------------------------------------------------------------
+# Selection and verdicts
+# ---------------------------------------------------------------------------
+
+def selected(args, announce=False):
+    """Rows to run, rows left out as unchanged, and the count not enabled.
+
+    --full takes every row of the table, else the rows of enabled.txt. Rows
+    named by --only run whatever the record says. --changed keeps the rows
+    of units changed since the last full run."""
     enabled = set()
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
     table = read_table()
-    rows = [row for row in table if row[1] in enabled and (not args.only or row[0] in args.only)]
-    skipped = len([row for row in table if row[1] not in enabled])
-    return table, rows, skipped
+    rows = [row for row in table if args.full or row[1] in enabled]
+    skipped = len(table) - len(rows)
+    if args.only:
+        rows = [row for row in rows if row[0] in args.only]
+    unchanged = []
+    if args.changed and not args.only:
+        source, changed, shared = changes(table)
+        unchanged = [row for row in rows if row[1] not in changed]
+        rows = [row for row in rows if row[1] in changed]
+        if announce:
+            print("mutants: last full run on %s (%s)" % (source, os.path.relpath(BASELINE, ROOT)))
+            print("mutants: units changed since: %s" % (" ".join(changed) or "none"))
+            for path in shared:
+                print("mutants: %s, a file of no unit, has changed as well, which marks no unit changed" % path)
+    return table, rows, unchanged, skipped
 
 
-def report(table, rows, skipped, outcomes, build):
+def verdict(ident, outcome, waived, proved, build):
+    """Whether the row passes, and a note."""
+    if outcome == "killed":
+        return True, ""
+    if outcome == "survived" and ident in waived:
+        return True, " (waived)"
+    if outcome == "survived" and ident in proved:
+        status = os.path.join(build, "formal", proved[ident], "status")
+        result = open(status).read().split()[:1] if os.path.exists(status) else []
+        if result == ["PASS"]:
+            return True, " (proved equivalent by %s)" % proved[ident]
+        return False, " (proof %s has not passed: run make formal first)" % proved[ident]
+    return False, ""
+
+
+def report(table, rows, unchanged, skipped, outcomes, build):
     waived = read_set(WAIVERS)
     # rows proved equivalent, each by a proof of make formal that must have passed
     proved = read_set(PROVED, 1)
-    killed = 0
     failed = 0
     for ident, outcome in outcomes:
-        note = ""
-        if outcome == "killed":
-            killed += 1
-        elif outcome == "survived" and ident in waived:
-            note = " (waived)"
-        elif outcome == "survived" and ident in proved:
-            status = os.path.join(build, "formal", proved[ident], "status")
-            verdict = open(status).read().split()[:1] if os.path.exists(status) else []
-            if verdict == ["PASS"]:
-                note = " (proved equivalent by %s)" % proved[ident]
-            else:
-                failed += 1
-                note = " (proof %s has not passed: run make formal first)" % proved[ident]
-        else:
-            failed += 1
+        passes, note = verdict(ident, outcome, waived, proved, build)
+        failed += 0 if passes else 1
         print("mutant %s: %s%s" % (ident, outcome, note))
-    print("mutants: %d rows, %d run, %d in units not yet enabled" % (len(table), len(rows), skipped))
+    for row in unchanged:
+        print("mutant %s: not run: unit unchanged since the last full run" % row[0])
+    print("mutants: %d rows, %d run, %d not run (unit unchanged), %d in units not yet enabled"
+          % (len(table), len(rows), len(unchanged), skipped))
+    if not rows and unchanged:
+        print("mutants: no row ran, because no unit changed since the last full run")
     print("mutants: %d passed, %d failed" % (len(rows) - failed, failed))
     return 1 if failed else 0
 
 
+def failing(message):
+    print("mutants: %s" % message)
+    print("mutants: 0 passed, 1 failed")
+    return 1
+
+
+def snapshot_path(record):
+    return os.path.splitext(record)[0] + "-rtl.tsv"
+
+
 def run(args):
-    table, rows, skipped = selected(args)
+    try:
+        table, rows, unchanged, skipped = selected(args, announce=True)
+        if args.full and args.record:
+            # the RTL the copies are made from, for make mutants-record
+            with open(snapshot_path(args.record), "w") as handle:
+                for name, value in rtl_blobs().items():
+                    handle.write("rtl/%s\t%s\n" % (name, value))
+    except Unusable as error:
+        return failing(str(error))
     if not table:
-        print("mutants: table is empty")
-        print("mutants: 0 passed, 1 failed")
-        return 1
+        return failing("table is empty")
     outcomes = run_rows(args, rows)
     if args.record:
         with open(args.record, "w") as handle:
             handle.write("id\toutcome\n")
             for ident, outcome in outcomes:
                 handle.write("%s\t%s\n" % (ident, outcome))
+            for row in unchanged:
+                handle.write("%s\tunchanged\n" % row[0])
     if args.no_report:
         return 0
-    return report(table, rows, skipped, outcomes, args.build)
+    return report(table, rows, unchanged, skipped, outcomes, args.build)
 
 
 def report_record(args):
-    table, rows, skipped = selected(args)
+    table, rows, _, skipped = selected(args)
     recorded = read_set(args.record, 1)
     if not table or not recorded:
-        print("mutants: no outcomes in %s" % args.record)
-        print("mutants: 0 passed, 1 failed")
-        return 1
+        return failing("no outcomes in %s" % args.record)
     # a row the runs did not record fails
+    unchanged = [row for row in rows if recorded.get(row[0]) == "unchanged"]
+    rows = [row for row in rows if recorded.get(row[0]) != "unchanged"]
     outcomes = [(row[0], recorded.get(row[0], "not-run")) for row in rows]
-    return report(table, rows, skipped, outcomes, args.build)
+    return report(table, rows, unchanged, skipped, outcomes, args.build)
+
+
+def proofs(args):
+    """The proof targets that the rows to run rely on."""
+    try:
+        _, rows, _, _ = selected(args)
+    except Unusable as error:
+        print("mutants: %s" % error, file=sys.stderr)
+        return 1
+    proved = read_set(PROVED, 1)
+    print(" ".join(sorted({"formal-run-" + proved[row[0]] for row in rows if row[0] in proved})))
+    return 0
+
+
+def listing(args):
+    try:
+        table, rows, unchanged, skipped = selected(args, announce=True)
+    except Unusable as error:
+        print("mutants: %s" % error)
+        return 1
+    chosen = {row[0] for row in rows}
+    for row in table:
+        if row[0] in chosen:
+            print("mutant %s: %s, runs %s" % (row[0], row[1], row[7]))
+        elif row in unchanged:
+            print("mutant %s: %s, not run: unit unchanged since the last full run" % (row[0], row[1]))
+    print("mutants: %d rows, %d to run, %d not run (unit unchanged), %d in units not yet enabled"
+          % (len(table), len(rows), len(unchanged), skipped))
+    return 0
+
+
+def record(args):
+    """Write baseline.txt from a commit, or from make mutants once it passed."""
+    table = read_table()
+    try:
+        if args.commit:
+            full = subprocess.run(["git", "rev-parse", "--short", args.commit], cwd=ROOT,
+                                  capture_output=True, text=True).stdout.strip()
+            units = unit_blobs(table, rtl_blobs(args.commit))
+            write_baseline(units, "RTL of commit %s" % (full or args.commit))
+            print("record: %d files of %d units from commit %s" % (
+                sum(len(files) for unit, files in units.items() if unit != "-"),
+                len([unit for unit in units if unit != "-"]), full or args.commit))
+            return 0
+        recorded = read_set(args.record, 1)
+        waived = read_set(WAIVERS)
+        proved = read_set(PROVED, 1)
+        # every row of the table, each with a verdict that passes
+        missing = [row[0] for row in table if recorded.get(row[0]) in (None, "unchanged")]
+        failed = [row[0] for row in table if row[0] not in missing
+                  and not verdict(row[0], recorded[row[0]], waived, proved, args.build)[0]]
+        if not table or missing or failed:
+            print("record: no full run that passed in %s (rows not run: %s, rows failed: %s)"
+                  % (args.record, " ".join(missing) or "none", " ".join(failed) or "none"))
+            return 1
+        now = rtl_blobs()
+        with open(snapshot_path(args.record)) as handle:
+            ran = dict(line.rstrip("\n").split("\t") for line in handle if line.strip())
+        if ran != {"rtl/" + name: value for name, value in now.items()}:
+            print("record: rtl/ has changed since make mutants ran, so it must run again")
+            return 1
+        head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
+                              capture_output=True, text=True).stdout.strip()
+        dirty = subprocess.run(["git", "status", "--porcelain", "rtl"], cwd=ROOT,
+                               capture_output=True, text=True).stdout.strip()
+        source = "RTL of commit %s%s, run by make mutants" % (head or "unknown",
+                                                              " with changes not committed" if dirty else "")
+        write_baseline(unit_blobs(table, now), source)
+        print("record: %s written, %s" % (os.path.relpath(BASELINE, ROOT), source))
+        return 0
+    except (Unusable, OSError, ValueError) as error:
+        print("record: %s" % error)
+        return 1
 
 
 def squeeze(text):
@@ -530,6 +758,16 @@ def follow(args):
     return 1 if gone else 0
 
 
+def selection(parser, changed=True):
+    parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--full", action="store_true", help="every row of the table, enabled or not")
+    if changed:
+        parser.add_argument("--changed", action="store_true",
+                            help="only the rows of units changed since the last full run")
+    else:
+        parser.set_defaults(changed=False)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -541,26 +779,33 @@ def main():
     parser_run = sub.add_parser("run")
     parser_run.add_argument("--jobs", type=int, default=4)
     parser_run.add_argument("--timeout", type=int, default=900)
-    parser_run.add_argument("--only", nargs="*", default=[])
     parser_run.add_argument("--record", help="write each row's outcome to this file")
     parser_run.add_argument("--build", default=os.path.join(ROOT, "build"),
                             help="build folder of the copies and of the proofs")
     parser_run.add_argument("--no-report", action="store_true",
                             help="record the outcomes only, for a later report")
+    selection(parser_run)
     parser_report = sub.add_parser("report")
     parser_report.add_argument("--record", required=True)
     parser_report.add_argument("--build", default=os.path.join(ROOT, "build"),
                                help="build folder of the proofs")
-    parser_report.add_argument("--only", nargs="*", default=[])
+    selection(parser_report, changed=False)
+    parser_proofs = sub.add_parser("proofs", help="print the proof targets of the rows to run")
+    selection(parser_proofs)
+    parser_list = sub.add_parser("list", help="print the rows to run without running them")
+    selection(parser_list)
+    parser_record = sub.add_parser("record", help="write baseline.txt")
+    source = parser_record.add_mutually_exclusive_group(required=True)
+    source.add_argument("--record", help="outcomes of make mutants, which must have passed")
+    source.add_argument("--commit", help="take the blobs of this commit instead")
+    parser_record.add_argument("--build", default=os.path.join(ROOT, "build"),
+                               help="build folder of the proofs")
     sub.add_parser("follow")
     args = parser.parse_args()
-    if args.command == "draw":
-        return draw(args) or 0
-    if args.command == "follow":
-        return follow(args)
-    if args.command == "report":
-        return report_record(args)
-    return run(args)
+    commands = {"draw": lambda: draw(args) or 0, "follow": lambda: follow(args),
+                "report": lambda: report_record(args), "proofs": lambda: proofs(args),
+                "list": lambda: listing(args), "record": lambda: record(args), "run": lambda: run(args)}
+    return commands[args.command]()
 
 
 if __name__ == "__main__":
