@@ -23,22 +23,42 @@ include tools/pnr.mk
 include tools/gate.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab ci
+.PHONY: all lint test elab ci release-checks
 
 all: lint test elab
 
 test: $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
-# Every check of CI under one job server, which the run scripts also draw
-# their cases from. Make starts prerequisites in the order given, so the
+# ---------------------------------------------------------------------------
+# CI and release
+# ---------------------------------------------------------------------------
+
+# CI runs each case at most once. The coverage build is built with
+# assertions and fails on a failing case, so the unit tests (but
+# test-seq-long), the default top-level cases and the shorter long-integer
+# cases run only there. The simulator runs the CI share of the other
+# top-level lists, the sequencer's long fields and the planted bugs of the
+# units changed since the last full run of the table.
+CI_SIM   := test-top-long-ci test-seq-long test-top-long-int-ci test-const-ci $(MODEL_TESTS)
+
+# Every check of CI runs under one job server, which the run scripts also
+# draw their cases from. Make starts prerequisites in the order given, so the
 # longest chains come first: the coverage builds and runs (the long-integer
 # cases there take about three times their simulator time), the long-integer
-# cases with their constant-count pairs, which run after them, the long
-# top-level cases, the sequencer tests and the planted bugs.
-CI_FIRST := coverage test-top-long-int test-top-long test-seq-long test-seq-rtl test-seq mutants-ci \
-            test-const test-top
+# cases with their constant-count pairs, the long top-level cases, the
+# sequencer's long fields and the planted bugs.
+CI_FIRST := coverage test-top-long-int-ci test-top-long-ci test-seq-long mutants-ci test-const-ci
 
-ci: $(CI_FIRST) lint test elab formal mutants-ci coverage
+ci: $(CI_FIRST) lint elab formal-ci mutants-ci coverage $(CI_SIM)
+
+# What CI leaves out, at every release: every unit test and every top-level
+# list under the simulator, every long-integer case, every constant-count
+# pair at 200 jobs and every row of the planted-bug table. The pairs of
+# test-top-long-int-full at 2 jobs are left out here, because
+# test-const-long-int runs them at 200 into the same logs, and test-const is
+# left out for test-const-full.
+release-checks: LONG_INT_PAIRS = 0
+release-checks: $(UNIT_TESTS) test-top test-top-long test-top-long-int-full test-const-full test-const-long-int mutants
 
 # Verilator and slang on both shipped builds (simulation models and macros),
 # and the formatter, which must leave every RTL file as it is

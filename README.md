@@ -126,32 +126,72 @@ Every line below is exercised by `make test` on the design as it stands.
 The test command, which CI runs, is:
 
 ```
-make -k -j8 -Otarget ci
+make -k -j$(nproc) -Otarget ci
 ```
 
-`make ci` runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage`
-from the table below in one make call, so that all of them share the eight
-job slots of make's job server. `-Otarget` prints each target's output in
-one piece when it ends. The top-level and constant-count cases, the
-coverage runs and the planted bugs take their slots from the same server, and
-the longest jobs start first. The two longest top-level cases of earlier
-runs are split into parts (`ring_index_wrap_1` to `ring_index_wrap_3`, and
-one `cycles_prime_ops_` case per curve), and the longest cases left are the
-long stress cases (`stress_long_1` to `stress_long_3`) of 3.2 to 3.3 million
-cycles each. Nothing is left out of the separate targets: every test case,
-planted bug, proof and coverage figure of those targets is run, with the
-same job counts.
+`make ci` runs `lint`, `elab`, `formal-ci`, `mutants-ci`, `coverage` and the
+CI share of the simulator's tests (`test-top-long-ci`, `test-seq-long`,
+`test-top-long-int-ci`, `test-const-ci` and `test-coz-ladder`) from the table
+below in one make call, so that all of them share the job slots of make's
+job server, one for each core. `-Otarget` prints each target's output in one
+piece when it ends. The top-level and constant-count cases, the coverage
+runs and the planted bugs take their slots from the same server, and the
+longest jobs start first. `.ci/run` installs the packages that the harnesses
+need, runs the command and ends with its wall time and the CPU time of
+everything it ran, followed by the sum of every test's closing line as
+`ci: N passed, M failed`.
+
+CI runs each case at most once. The coverage build is built with
+assertions, and a failing case fails `make coverage`, so the unit tests (but
+`test-seq-long`), the default top-level cases and the shorter long-integer
+cases run only there, under Verilator. In a `make ci` of the earlier CI on a
+shared 8-core machine, their second run under the simulator took 61 of its
+463 CPU-minutes, and `make coverage` took 174. The simulator is still
+exercised by every CI run. It runs the long top-level cases, the sequencer's
+P-384 and P-521 cases, the longer long-integer cases, the constant-count
+pairs and the test of every planted bug that runs. The unit tests and the
+default cases run under the simulator at each release.
+
+The planted-bug rows of CI are those of the units whose RTL has changed
+since the last full run of the table, recorded in
+`dv/mutants/baseline.txt` (Planted Bugs, section Runs). The equivalence
+proof of `dv/mutants/proved.tsv` runs only with its row.
+
+What CI leaves out is held by the targets listed in the table below.
+`make release-checks` runs it all at every release, and the results are
+recorded in section 4.
+
+| Left out of CI | Target |
+|---|---|
+| Every unit test and the default top-level cases under the simulator | `make test` (`test-top`, `test-<unit>`) |
+| The long random stress cases (`stress_long_1` to `stress_long_3`), the P-521 scalar edges (`scalar_edges_secp521r1_*`), the 200-job `cycles_constant_200` and the P-521 figures but SIGN (`cycles_prime_ops_secp521r1`, `cycles_ecdh_keygen_secp521r1`, `cycles_verify_secp521r1`), which `TOP_LONG_CI_OUT` in `dv/top/top.mk` names | `make test-top-long` |
+| The longest long-integer cases: the six of `LONG_INT_SLOW` (MODEXP_PUB at 3,072 and 4,096 bits, MODEXP at 2,048, 3,072 and 4,096 bits) and `modexp_corner_values` | `make test-top-long-int-full` |
+| The equal-count pairs beyond one per program class: every pair of sect283k1, x^233 + x^159 + 1, sect571r1, P-256, P-384 and P-521 | `make test-const` (2 jobs), `make test-const-full` (200 jobs), `make test-const-p521` (P-521 alone) |
+| The two MODEXP pairs at 200 jobs | `make test-const-long-int` |
+| The planted-bug rows of units unchanged since the last full run | `make mutants` |
+| The equivalence proof of planted bug M21 when its row does not run | `make formal`, `make mutants` |
+
+After `make mutants` has passed, `make mutants-record` writes
+`dv/mutants/baseline.txt` again, and the new record is committed with the
+release.
 
 The make targets are listed in the table below.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the formatter's check of every RTL file against `lint/verible.flags` |
-| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over), `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts) and `test-top-long-int` (the long-integer cases but the six largest, and the two MODEXP equal-count pairs at 2 jobs, Lanzhou-PKA Top Testbench, section Long-Integer Cases) |
+| `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over), `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts: sect163k1 at 200 jobs and every other pair at 2) and `test-top-long-int` (the long-integer cases but the six largest, and the two MODEXP equal-count pairs at 2 jobs, Lanzhou-PKA Top Testbench, section Long-Integer Cases) |
+| `make test-top-long-ci` | the cases of `make test-top-long` but those of `TOP_LONG_CI_OUT` (in CI) |
+| `make test-top-long-int-ci` | the long-integer cases that `make coverage` leaves out but the longest, and the two MODEXP pairs at 2 jobs (in CI) |
+| `make test-const-ci` | one equal-count pair of each program class: the five sect163k1 programs at 200 jobs, the five secp128r2 programs and X25519 at 2 jobs (in CI) |
 | `make elab` | the synthesis tool's elaboration check (no latch, loop, undriven or multiply driven net) |
 | `make formal` | SymbiYosys proofs of ring order and key isolation at 2 rings and 4 slots and at full size, and the equivalence proof of one planted bug (Lanzhou-PKA Formal Proofs) |
-| `make mutants-ci` | the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run |
+| `make formal-ci` | the proofs of `make formal` but the planted-bug proof (in CI) |
+| `make mutants` | every row of the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run (outside CI) |
+| `make mutants-ci` | the rows of `make mutants` of the units in `dv/mutants/enabled.txt` whose RTL has changed since the record in `dv/mutants/baseline.txt`, with the proof only for a row that runs, and every other row reported as not run (in CI). `make mutants-list` prints the rows it would run |
+| `make mutants-record` | `dv/mutants/baseline.txt` from the last `make mutants`, which must have run every row and passed (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases under Verilator, and the testbench's cover points |
+| `make release-checks` | what the first table holds, in one call: every unit test, `test-top`, `test-top-long`, `test-top-long-int-full` without its pairs, `test-const-full`, `test-const-long-int` and `mutants` (outside CI) |
 | `make test-const-full` | every curve and secret-scalar program at 200 jobs (outside CI) |
 | `make test-top-long-int-full` | every long-integer case, the six of `LONG_INT_SLOW` in `dv/top/top.mk` included (MODEXP_PUB at 3,072 and 4,096 bits, MODEXP at 2,048, 3,072 and 4,096 bits), and the two MODEXP pairs at 2 jobs (outside CI) |
 | `make test-const-long-int` | the two MODEXP equal-count pairs at 2,048 bits, with and without PRIME, at 200 jobs each (outside CI) |
