@@ -428,6 +428,12 @@ module lzp_tb_top
   `LZP_EVENT(point_binary_x_zero,               78)
   `LZP_EVENT(point_out_of_range,                79)
   `LZP_EVENT(point_outside_group,               80)
+  `LZP_EVENT(status_operand_invalid,            81)
+  `LZP_EVENT(status_length_error,               82)
+  `LZP_EVENT(modexp_pub,                        83)
+  `LZP_EVENT(modexp,                            84)
+  `LZP_EVENT(modexp_prime,                      85)
+  `LZP_EVENT(opcode_reserved,                   86)
 
 `undef LZP_EVENT
 

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include "bench.h"
+#include "model/modexp.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -407,7 +408,7 @@ void Bench::check_job(const PendingJob& job, JobResult& result) {
   uint8_t status = expected.status_known ? expected.status : record.status;
   lzp::CompletionRecord predicted = model.complete(job.ring, job.index, status);
 
-  if (record.status < 15) cover(cover::Status + record.status);
+  if (cover::status_event(record.status) >= 0) cover(cover::status_event(record.status));
   if (job.cover_opcode >= 0) cover(job.cover_opcode);
   if (record.status == lzp::StOk)
     for (int event : job.cover_transfers) cover(event);
@@ -549,6 +550,18 @@ void Bench::cover_register_write(uint32_t address, uint32_t data) {
 // length, and the scalar and point edges of the job's inputs.
 void Bench::cover_submit(int ring, const lzp::Descriptor& desc, PendingJob& job) {
   uint8_t opcode = desc.opcode;
+  if (opcode == lzp::OpModexpPub || opcode == lzp::OpModexp) {
+    lzp::LongJob long_job = lzp::LongJob::from(desc);
+    if (long_job.lengths_ok())
+      job.cover_opcode = opcode == lzp::OpModexpPub ? cover::ModexpPub
+                         : long_job.prime           ? cover::ModexpPrime
+                                                    : cover::Modexp;
+    return;
+  }
+  if (opcode >= 0x0B && opcode <= 0x0E) {
+    job.cover_opcode = cover::OpcodeReserved;
+    return;
+  }
   if (opcode == lzp::OpCurveLoad) {
     std::string reason;
     auto loaded = lzp::curve_from_block(memory.read(desc.in[0], 16 + 6 * 72), reason);

@@ -16,7 +16,7 @@ constexpr int CurveLoadMontgomery = 2;
 constexpr int OpcodeByField       = 3;   // KEYGEN binary, KEYGEN prime, ... POINT_MUL prime
 constexpr int X25519Montgomery    = 15;
 
-// completion status, 0x00 to 0x0E
+// completion status, 0x00 to 0x0E, see status_event
 constexpr int Status = 16;
 
 // rings
@@ -62,7 +62,21 @@ constexpr int PointBinaryXZero    = 78;
 constexpr int PointOutOfRange     = 79;
 constexpr int PointOutsideGroup   = 80;
 
-constexpr int Count = 81;
+// long-integer statuses 0x0F and 0x10, and programs past their length check
+constexpr int StatusLong          = 81;
+constexpr int ModexpPub           = 83;
+constexpr int Modexp              = 84;
+constexpr int ModexpPrime         = 85;
+constexpr int OpcodeReserved      = 86;   // 0x0B to 0x0E, refused with BAD_OPCODE
+
+constexpr int Count = 87;
+
+// cover event of a completion status, or -1 for a code the specification leaves unused
+constexpr int status_event(int status) {
+  if (status >= 0 && status <= 0x0E) return Status + status;
+  if (status == 0x0F || status == 0x10) return StatusLong + status - 0x0F;
+  return -1;
+}
 
 }  // namespace cover
 
