@@ -144,6 +144,28 @@ def tally(points, exclusions=()):
     return table
 
 
+DECLARED = re.compile(r"^\s*(?:(c_\w+)\s*:\s*cover\s+property|`LZP_EVENT\(\s*(\w+)\s*,)")
+
+
+def declared_covers(path, errors):
+    """Names of the cover points declared in the testbench wrapper."""
+    names = []
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for text in handle:
+                match = DECLARED.match(text)
+                if match:
+                    names.append(match.group(1) or "c_" + match.group(2))
+    except OSError as error:
+        errors.append(f"{path}: {error.strerror}")
+        return names
+    if not names:
+        errors.append(f"{path}: no cover points declared")
+    for name in sorted({name for name in names if names.count(name) > 1}):
+        errors.append(f"{path}: cover point {name} declared twice")
+    return names
+
+
 def cover_points(points):
     """Counts of the user cover points, by name, summed over instances."""
     counts = {}
@@ -177,6 +199,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--rtl", required=True)
+    parser.add_argument("--covers", default="dv/top/lzp_tb_top.sv")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     errors = []
@@ -264,8 +287,15 @@ def main():
     print(f"annotated sources in {annotated}")
     print("case items are line points in Verilator, so they count as lines, not branches")
 
-    # cover points
+    # cover points, every one declared in the wrapper and no other
     counts = cover_points(points)
+    declared = declared_covers(args.covers, errors)
+    if data:
+        for name in declared:
+            if name not in counts:
+                errors.append(f"cover point {name} of {args.covers} has no count in the data")
+        for name in sorted(set(counts) - set(declared)):
+            errors.append(f"cover point {name} is not declared in {args.covers}")
     missed = []
     print()
     print("cover points, all tests merged")
@@ -283,7 +313,8 @@ def main():
     if data and not counts:
         errors.append("no cover points measured")
     reached = sum(1 for count in counts.values() if count)
-    print(f"{reached} of {len(counts)} cover points reached, {len(cover_exclusions)} excluded")
+    print(f"{reached} of {len(counts)} cover points reached, {len(cover_exclusions)} excluded, "
+          f"{len(declared)} declared")
     print()
 
     # checks
