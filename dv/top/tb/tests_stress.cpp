@@ -57,7 +57,7 @@ struct SlotVersion {
   KeySet keys;
   uint64_t start = 0;
   uint64_t end = Open;
-  int writer = -1;   // KEYGEN job that may have written it
+  int writer = -1;   // KEYGEN job that may write it and has not ended
   int loader = -1;   // secure-port load that may have started it
 };
 
@@ -76,9 +76,11 @@ class SlotHistory {
     return found;
   }
 
+  // A KEYGEN that has not ended may still write after this change, so its
+  // version stays open.
   void replace(uint64_t from, uint64_t to, SlotVersion version) {
     for (auto& old : versions)
-      if (old.end == Open) old.end = to;
+      if (old.end == Open && old.writer < 0) old.end = to;
     version.start = from;
     version.end = Open;
     versions.push_back(version);
@@ -805,6 +807,7 @@ void Stress::reset_done(RingState& ring) {
     SlotVersion* version = slots[job.slot].writer(job.id);
     if (version) {
       version->keys.last = bench.entropy.consumed;
+      version->writer = -1;
       ranged_keys.push_back(version->keys);
       SlotVersion late = *version;
       late.start = ring.reset_edge;
@@ -957,6 +960,9 @@ void Stress::commit_window(RingState& ring) {
   bool refuse = false;
   for (const auto& version : slots[slot].during(from, to)) (writable(version, ring.id) ? accept : refuse) = true;
   bool accepted = response == lzp::RespOkay;
+  if (bench.verbose)
+    std::printf("  %8llu key commit of slot %d for ring %d %s, edge %llu\n", static_cast<unsigned long long>(to), slot,
+                ring.id, accepted ? "accepted" : "refused", static_cast<unsigned long long>(from));
   if ((accepted && !accept) || (!accepted && !refuse))
     fail("KEY_CMD of slot " + std::to_string(slot) + " for ring " + std::to_string(ring.id) + " answered " +
          std::to_string(response) + " against the ownership rule" + spec("9.2"));
@@ -1026,6 +1032,10 @@ void Stress::finish_secure_load() {
   bool hit_at = in_window(stops, load.first_beat, load.first_beat);
 
   int status = result.status;
+  if (bench.verbose)
+    std::printf("  %8llu secure load of slot %d for ring %d answered %d, first beat %llu\n",
+                static_cast<unsigned long long>(end), load.slot, load.ring, status,
+                static_cast<unsigned long long>(load.first_beat));
   bool allowed = (status == lzp::SkeyRefused && refuse) ||
                  (status == lzp::SkeyOk && accept && !hit_after) ||
                  (status == lzp::SkeyAborted && accept && (hit_after || hit_at));
@@ -1389,12 +1399,9 @@ void Stress::monitor() {
     for (int word = 0; word < 4; ++word)
       for (int i = 0; i < 4; ++i) beat.data[4 * word + i] = static_cast<uint8_t>(dut->axi_w_data[word] >> (8 * i));
     write_beats.push_back(beat);
-    // W beats follow the AW order, and AW can come after its first beat
-    if (write_bursts.empty()) {
-      pending_strobes.emplace_back(w_rise, dut->axi_w_strb);
-    } else {
-      stored(w_rise, dut->axi_w_strb);
-    }
+    // W beats follow the AW order, and AW can come after its first beat, so
+    // a beat waits behind any beat that still waits for its AW
+    pending_strobes.emplace_back(w_rise, dut->axi_w_strb);
   }
   while (!pending_strobes.empty() && !write_bursts.empty()) {
     stored(pending_strobes.front().first, pending_strobes.front().second);
@@ -1694,13 +1701,13 @@ void Stress::record_landed(size_t log_index) {
           what + ", QUIESCE set at cycle " + std::to_string(quiesce_edge) + ", abort at cycle " +
               std::to_string(ring.abort_edge) + " with snapshot " + std::to_string(ring.snapshot));
 
-  if (bench.verbose)
-    std::printf("  %8llu record ring %d index %u %s cycles %u issued %llu\n",
-                static_cast<unsigned long long>(bench.cycle()), ring.id, record.index, lzp::status_name(record.status),
-                record.cycles, static_cast<unsigned long long>(issue.first));
   auto job_entry = ring.jobs.find(record.index);
   if (job_entry == ring.jobs.end()) fail(what + " for an index that was never posted");
   Job& job = jobs[job_entry->second];
+  if (bench.verbose)
+    std::printf("  %8llu record ring %d index %u %s cycles %u issued %llu, %s\n",
+                static_cast<unsigned long long>(bench.cycle()), ring.id, record.index, lzp::status_name(record.status),
+                record.cycles, static_cast<unsigned long long>(issue.first), where(job).c_str());
   if (job.recorded) fail(what + " for an index that already completed");
   ++ring.landed;
   job.recorded = true;
@@ -1745,6 +1752,7 @@ void Stress::keygen_ended(Job& job, const lzp::CompletionRecord& record) {
   if (!version) return;
   version->keys.last = bench.entropy.consumed;
   if (record.status == lzp::StOk) return;
+  version->writer = -1;
   ranged_keys.push_back(version->keys);
   zeroize_pending.insert(job.slot);
 }
@@ -1900,7 +1908,7 @@ void Stress::check_result(Job& job, const std::vector<SlotVersion>& versions, co
         version->keys.keys.push_back(key);
         version->writer = -1;
         for (auto& other : slots[job.slot].versions)
-          if (&other != version && other.end == Open) other.end = bench.cycle();
+          if (&other != version && other.end == Open && other.writer < 0) other.end = bench.cycle();
         version->end = Open;
         secrets.push_back(key);
         ++keys_recovered;
@@ -2058,9 +2066,17 @@ void Stress::check_slot_registers(const std::string& what) {
         bool shown = version.state == SlotState::Valid || version.state == SlotState::Loading;
         owner_fits |= (shown ? version.owner : 0) == owner;
       }
-      if (!valid_fits || !owner_fits)
+      if (!valid_fits || !owner_fits) {
+        static const char* states[] = {"empty", "loading", "valid", "scrubbing"};
+        std::string history;
+        for (const auto& version : slots[slot].versions)
+          history += std::string(" ") + states[static_cast<int>(version.state)] + " of ring " +
+                     std::to_string(version.owner) + " from " + std::to_string(version.start) + " to " +
+                     (version.end == Open ? std::string("now") : std::to_string(version.end)) + ",";
         fail(what + ": slot " + std::to_string(slot) + " reads valid " + std::to_string(is_valid) + " owner " +
-             std::to_string(owner) + ", which no state of the slot gives" + spec("9.1"));
+             std::to_string(owner) + " at cycle " + std::to_string(valid_edge[slot / 32]) +
+             ", which no state of the slot gives (states:" + history + ")" + spec("9.1"));
+      }
     }
   }
 }
