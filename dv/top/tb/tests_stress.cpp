@@ -12,6 +12,7 @@
 #include <unordered_set>
 
 #include "helpers.h"
+#include "helpers_long.h"
 #include "model/modexp.h"
 #include "tests.h"
 
@@ -261,14 +262,44 @@ enum class Kind {
   BadLength,
   BadCurve,
   BadSlot,
-  CurveLoad
+  CurveLoad,
+  ModexpPub,
+  Modexp,
+  ModexpPrime
 };
 
+constexpr int KindCount = static_cast<int>(Kind::ModexpPrime) + 1;
+
 const char* kind_name(Kind kind) {
-  static const char* names[] = {"POINT_MUL",  "POINT_MUL slot", "ECDH",      "KEYGEN",    "SIGN",
+  static const char* names[] = {"POINT_MUL",  "POINT_MUL slot", "ECDH",       "KEYGEN",     "SIGN",
                                 "VERIFY",     "VALIDATE",       "bad opcode", "bad length", "bad curve",
-                                "bad slot",   "CURVE_LOAD"};
+                                "bad slot",   "CURVE_LOAD",     "MODEXP_PUB", "MODEXP",     "MODEXP PRIME"};
   return names[static_cast<int>(kind)];
+}
+
+// Events aimed at a long job, a random time after its first operand load.
+enum class LongStop { None, Abort, Reset, Zeroize, Quiesce, Outage };
+constexpr int LongStopCount = static_cast<int>(LongStop::Outage) + 1;
+const char* stop_name(LongStop stop) {
+  static const char* names[] = {"none", "abort", "ring reset", "zeroize", "QUIESCE", "entropy outage"};
+  return names[static_cast<int>(stop)];
+}
+
+// Cycles of a long job that passes its checks, from the planned product
+// counts and the lone-product time of the architecture's budgets, with about
+// 2,000 cycles for the loads, the constants, the store and the scrub.
+uint64_t long_estimate(const lzp::LongJob& job, const Bn& exponent) {
+  uint64_t s = (job.mod_bits + 63) / 64;
+  uint64_t n = (s + 3) / 4;
+  uint64_t product = std::max<uint64_t>(2 * n, 8) * s + 25;
+  uint64_t products;
+  if (job.opcode == lzp::OpModexpPub) {
+    products = 2ull * exponent.bits() + 8;
+  } else {
+    uint64_t bits = job.prime ? job.mod_bits + 64 : job.exp_bits;
+    products = 5 * ((bits + 3) / 4) + 18;
+  }
+  return products * product + 2000;
 }
 
 struct Job {
@@ -292,6 +323,31 @@ struct Job {
   lzp::Point point;
   Bn digest;
   std::vector<uint64_t> stores;  // first cycle of each W beat with bytes enabled
+
+  // long-integer jobs
+  bool is_long = false;
+  bool lengths_ok = false;
+  Bn base, modulus, exponent;
+  bool modulus_prime = false;
+  std::array<uint64_t, 4> operand{};  // b, m, e, out0
+  std::array<int, 4> length{};
+  bool load_error = false;
+  bool store_error = false;
+  uint64_t estimate = 0;
+  LongStop stop = LongStop::None;
+  uint64_t stop_delay = 0;
+  uint64_t loads_seen = 0;     // edge of the first load, 0 before it
+  uint64_t loads_entropy = 0;  // words taken before it
+  int last_operand = 0;
+  std::set<uint64_t> loaded;        // burst starts
+  std::set<uint64_t> store_bursts;  // burst starts
+};
+
+// Bytes of a long job's operand, rounded out to whole beats.
+struct LongArea {
+  uint64_t end;
+  int job;
+  int operand;
 };
 
 struct RingState {
@@ -358,6 +414,9 @@ struct Settings {
   int prime_jobs;
   int p256_jobs;
   uint64_t budget;
+  int long_percent;      // chance of a long-integer job while long_budget lasts
+  int long_bits;         // largest mod_bits
+  uint64_t long_budget;  // estimated cycles of all long jobs
 };
 
 struct Beat {
@@ -411,6 +470,9 @@ class Stress {
 
   // descriptors
   Job make_job(RingState& ring);
+  bool make_long_job(RingState& ring, Job& job);
+  void bad_length_job(Job& job);
+  void register_long(const Job& job);
   int pick_entry();
   const lzp::Curve& curve_of(int entry) const { return *named[entry]; }
   lzp::Point input_point(const lzp::Curve& curve, bool for_validate, bool cofactor_mode);
@@ -428,6 +490,13 @@ class Stress {
   void check_job(Job& job, const lzp::CompletionRecord& record, uint64_t issue);
   void keygen_ended(Job& job, const lzp::CompletionRecord& record);
   void check_result(Job& job, const std::vector<SlotVersion>& versions, const lzp::Expected& plain);
+  void check_long_job(Job& job, const lzp::CompletionRecord& record);
+  void check_long_result(Job& job);
+  lzp::Expected long_expected(const Job& job, uint64_t word);
+  LongArea* long_area_at(uint64_t address);
+  void long_load(uint64_t address, int beats, uint64_t edge);
+  void long_store(uint64_t address, int beats);
+  void long_stops();
   bool match_point_mul(Job& job, const KeySet& keys, const std::vector<uint8_t>& seen);
   Bn draw(int entry, uint64_t index);
   void fetch_started(uint64_t address, uint64_t cycle);
@@ -500,6 +569,9 @@ class Stress {
   std::vector<Bn> secrets;
   std::vector<KeySet> ranged_keys;
   std::set<int> zeroize_pending;
+  std::map<uint64_t, LongArea> long_areas;
+  std::vector<int> long_watch;
+  uint64_t long_spent = 0;
 
   // tallies
   std::map<int, int> statuses;
@@ -513,6 +585,12 @@ class Stress {
   int load_results[3] = {0, 0, 0};
   int commits = 0;
   int keys_recovered = 0;
+  int long_jobs = 0;
+  uint64_t long_cycles = 0;
+  int long_results = 0;
+  int long_bus_errors = 0;
+  int long_invalid = 0;
+  std::array<int, LongStopCount> long_stop_counts{};
 };
 
 // =============================================================================
@@ -538,6 +616,9 @@ void Stress::setup() {
     named[entries[i]] = &lzp::Curve::named(names[i]);
     bench.load_curve(0, entries[i], *named[entries[i]]);
   }
+  // Long operands above 512 bits take more than six beats. The memory then
+  // allows 33, and the monitor holds every other load and store to six.
+  if (settings.long_bits > 512) bench.memory.max_job_beats = 33;
   shadow = bench.model;
   prime_left = settings.prime_jobs;
   p256_left = settings.p256_jobs;
@@ -644,6 +725,7 @@ void Stress::tick() {
   if (due(150000)) bad_doorbell(any_ring());
   if (due(40000)) change_timeout(any_ring());
   if (due(60000)) check_slot_registers("random check");
+  long_stops();
   last_tick = bench.cycle();
   bench.step(20 + bench.random.below(150));
 }
@@ -722,6 +804,7 @@ void Stress::drain() {
       fail("drain did not finish, waiting:" + text);
     }
     service();
+    long_stops();
     for (auto& ring : rings) {
       if (!ring.aborting && !ring.resetting && !ring.enable && !ring.enable_at) ring.enable_at = bench.cycle();
       if (ring.cpl_cons != ring.landed && !ring.resetting) consume(ring, true);
@@ -750,6 +833,7 @@ void Stress::post(RingState& ring) {
     }
     ring.staged.push_back(job.id);
     jobs.push_back(job);
+    if (job.is_long) register_long(jobs.back());
   }
   int response = bench.write(reg::ring(ring.id, reg::Prod), static_cast<uint16_t>(ring.prod + count));
   if (response != lzp::RespOkay)
@@ -1121,8 +1205,7 @@ lzp::Point Stress::input_point(const lzp::Curve& curve, bool for_validate, bool 
 }
 
 // Lengths of a long-integer job just outside one limit, or anywhere. A pair
-// that happens to be valid gets exp_bits 0, because the stress places no
-// operands for a job that would run.
+// that happens to be valid gets exp_bits 0.
 void random_bad_lengths(Bench& bench, lzp::Descriptor& desc) {
   int span = lzp::LongModBitsMax - lzp::LongModBitsMin + 1;
   int mod_bits = lzp::LongModBitsMin + static_cast<int>(bench.random.below(span));
@@ -1149,6 +1232,8 @@ Job Stress::make_job(RingState& ring) {
   bool out_big = bench.random.percent(40);
   desc.flags = static_cast<uint8_t>((in_big ? lzp::FlagInBig : 0) | (out_big ? lzp::FlagOutBig : 0));
   desc.tag = bench.random.next();
+  if (long_spent < settings.long_budget && bench.random.percent(settings.long_percent) && make_long_job(ring, job))
+    return job;
 
   uint32_t pick = bench.random.below(100);
   Kind kind = pick < 17   ? Kind::PointMul
@@ -1174,7 +1259,9 @@ Job Stress::make_job(RingState& ring) {
 
   switch (kind) {
     case Kind::BadOpcode: {
-      desc.opcode = bench.random.percent(20) ? 0x00 : static_cast<uint8_t>(0x0B + bench.random.below(0xF5));
+      desc.opcode = bench.random.percent(20)   ? 0x00
+                    : bench.random.percent(25) ? static_cast<uint8_t>(0x0B + bench.random.below(4))
+                                               : static_cast<uint8_t>(0x0B + bench.random.below(0xF5));
       desc.curve = static_cast<uint8_t>(entries[0]);
       // lengths a long-integer job would take, which the opcode check comes before
       if (bench.random.percent(50)) {
@@ -1190,6 +1277,7 @@ Job Stress::make_job(RingState& ring) {
       desc.key_slot = static_cast<uint8_t>(bench.random.below(256));
       if (bench.random.percent(50)) desc.flags |= lzp::FlagPrime;
       random_bad_lengths(bench, desc);
+      bad_length_job(job);
       return job;
     case Kind::CurveLoad:
       desc.opcode = lzp::OpCurveLoad;
@@ -1320,6 +1408,273 @@ Job Stress::make_job(RingState& ring) {
 }
 
 // =============================================================================
+// Long-integer jobs
+// =============================================================================
+
+// MODEXP_PUB, MODEXP and MODEXP with PRIME on values placed at random offsets,
+// across 4 KiB now and then, in random byte orders. Some get an input that
+// fails a check, a bus error on one operand, or a stop once their loads are
+// seen. The estimated cycles of the jobs are held to the case's budget.
+bool Stress::make_long_job(RingState& ring, Job& job) {
+  lzp::Descriptor& desc = job.desc;
+  uint32_t pick = bench.random.below(100);
+  Kind kind = pick < 45 ? Kind::ModexpPub : pick < 80 ? Kind::Modexp : Kind::ModexpPrime;
+  uint8_t opcode = kind == Kind::ModexpPub ? lzp::OpModexpPub : lzp::OpModexp;
+  bool prime = kind == Kind::ModexpPrime;
+
+  // lengths, mostly short because PRIME and full exponents cost mod_bits
+  // products, and a third of them on a byte or word edge
+  static const int edges[] = {256, 257, 263, 319, 320, 321, 384, 448, 511, 512, 513, 767, 1023, 1024};
+  int top = bench.random.percent(prime ? 15 : 30) ? settings.long_bits : std::min(settings.long_bits, 320);
+  int span = top - lzp::LongModBitsMin + 1;
+  int mod_bits = lzp::LongModBitsMin + static_cast<int>(bench.random.below(static_cast<uint32_t>(span)));
+  if (bench.random.percent(33)) {
+    int edge = edges[bench.random.below(sizeof edges / sizeof edges[0])];
+    if (edge <= top) mod_bits = edge;
+  }
+  auto up_to = [&](int limit) { return 1 + static_cast<int>(bench.random.below(static_cast<uint32_t>(limit))); };
+  int exp_bits = up_to(mod_bits);
+  Bn exponent;
+  uint32_t choice = bench.random.below(100);
+  if (kind == Kind::ModexpPub) {
+    // the cost follows the bit length of e, which mostly stays short
+    if (choice < 35 && exp_bits >= 17) exponent = word(65537);
+    else if (choice < 45) exponent = word(bench.random.below(2));
+    else if (choice < 85) exponent = random_exponent(bench, std::min(exp_bits, up_to(64)), bench.random.percent(50));
+    else exponent = random_exponent(bench, exp_bits, true);
+  } else {
+    if (kind == Kind::Modexp) exp_bits = choice < 60 ? up_to(std::min(mod_bits, 96)) : choice < 90 ? exp_bits : mod_bits;
+    exponent = random_exponent(bench, exp_bits, bench.random.percent(70));
+  }
+
+  job.modulus_prime = bench.random.percent(prime ? 75 : 10);
+  Bn modulus = job.modulus_prime ? random_prime(bench, mod_bits) : random_modulus(bench, mod_bits);
+  choice = bench.random.below(100);
+  Bn base = choice < 4    ? Bn()
+            : choice < 8  ? word(1)
+            : choice < 12 ? minus(modulus, 1)
+                          : random_below(bench, modulus, false);
+
+  // one input that fails a check, each value still within its bytes
+  switch (bench.random.percent(8) ? bench.random.below(6) : 6) {
+    case 0: BN_clear_bit(modulus.get(), 0); break;
+    case 1: modulus = random_modulus(bench, mod_bits - 1); break;
+    case 2:
+      if (mod_bits % 8) modulus = random_modulus(bench, mod_bits + 1);
+      else base = modulus;
+      break;
+    case 3: base = modulus; break;
+    case 4: base = prime ? Bn() : modulus; break;
+    case 5:
+      if (exp_bits % 8 == 0) --exp_bits;
+      exponent = random_bits(bench, exp_bits);
+      BN_set_bit(exponent.get(), exp_bits);
+      break;
+    default: break;
+  }
+
+  lzp::Descriptor lengths;
+  lengths.opcode = opcode;
+  lengths.flags = prime ? lzp::FlagPrime : 0;
+  lzp::set_long_lengths(lengths, mod_bits, exp_bits);
+  lzp::LongJob shape = lzp::LongJob::from(lengths);
+  std::string reason;
+  bool invalid = lzp::long_input_check(shape, base, modulus, exponent, reason) != 0;
+  uint64_t estimate = invalid ? 2500 : long_estimate(shape, exponent);
+  if (long_spent + estimate > settings.long_budget) return false;
+  long_spent += estimate;
+
+  // flags: byte orders, PRIME, and now and then the ignored bits
+  uint8_t flags = static_cast<uint8_t>(desc.flags | (prime ? lzp::FlagPrime : 0));
+  if (bench.random.percent(20)) flags |= static_cast<uint8_t>(bench.random.below(256) & 0xE9);
+  if (kind == Kind::ModexpPub && bench.random.percent(20)) flags |= lzp::FlagPrime;
+
+  LongRequest request = long_request(opcode, flags, mod_bits, exp_bits, base, modulus, exponent, "");
+  int lm = request.lm();
+  int le = request.le();
+  std::array<int, 4> length = {lm, lm, le, lm};
+  for (int k = 0; k < 4; ++k)
+    request.place[k] = length[k] > 1 && bench.random.percent(15)
+                           ? Place::across_page(up_to(length[k] - 1))
+                           : Place::at(static_cast<int>(bench.random.below(64)));
+  int own[] = {ring.window_slot, ring.secure_slot, ring.keygen_slot};
+  uint8_t key_slot = static_cast<uint8_t>(bench.random.percent(60) ? own[bench.random.below(3)]
+                                                                   : bench.random.below(256));
+  uint64_t tag = desc.tag;
+  LongSubmitted placed = place_long(bench, request, [&](lzp::Descriptor& edit) {
+    edit.curve = static_cast<uint8_t>(bench.random.below(256));
+    edit.key_slot = key_slot;
+    edit.tag = tag;
+    if (bench.random.percent(20)) {
+      edit.in[3] = bench.random.next();
+      edit.out[1] = bench.random.next();
+    }
+  });
+
+  job.kind = kind;
+  job.is_long = true;
+  job.lengths_ok = true;
+  job.desc = placed.descriptor;
+  job.base = base;
+  job.modulus = modulus;
+  job.exponent = exponent;
+  job.operand = placed.address;
+  job.length = length;
+  job.estimate = estimate;
+  job.outputs.emplace_back(job.operand[3], job.operand[3] + lm);
+  ++long_jobs;
+  if (invalid) ++long_invalid;
+
+  // SLVERR or DECERR on one operand, whole or on one part of a split burst
+  if (bench.random.percent(15)) {
+    int target = static_cast<int>(bench.random.below(4));
+    uint64_t begin = job.operand[target];
+    uint64_t end = begin + static_cast<uint64_t>(length[target]);
+    auto bursts = lzp::long_bursts(begin, length[target]);
+    if (bursts.size() == 2 && bench.random.percent(60)) {
+      if (bench.random.percent(50)) end = bursts[1].first;
+      else begin = bursts[1].first;
+    }
+    int response = bench.random.percent(50) ? lzp::RespSlvErr : lzp::RespDecErr;
+    bench.memory.errors.push_back(ErrorRange{begin, end, response, target < 3, target == 3});
+    (target < 3 ? job.load_error : job.store_error) = true;
+    ++long_bus_errors;
+  }
+
+  // a stop some time into the job
+  if (!invalid && bench.random.percent(40)) {
+    static const LongStop stops[] = {LongStop::Abort,   LongStop::Abort,   LongStop::Reset, LongStop::Zeroize,
+                                     LongStop::Quiesce, LongStop::Outage, LongStop::Outage};
+    job.stop = stops[bench.random.below(sizeof stops / sizeof stops[0])];
+    if (job.stop == LongStop::Outage && !prime) job.stop = LongStop::Zeroize;
+    // the plan runs long, so the stop is placed in its first half
+    job.stop_delay = job.stop == LongStop::Outage ? 0 : bench.random.below(static_cast<uint32_t>(estimate / 2));
+  }
+  return true;
+}
+
+// A long descriptor refused at its length check, with operand areas that no
+// transfer may touch.
+void Stress::bad_length_job(Job& job) {
+  job.is_long = true;
+  job.lengths_ok = false;
+  for (int k = 0; k < 4; ++k) {
+    job.length[k] = 64;
+    job.operand[k] = bench.alloc(64, static_cast<int>(bench.random.below(16)));
+  }
+  for (int k = 0; k < 3; ++k) job.desc.in[k] = job.operand[k];
+  job.desc.out[0] = job.operand[3];
+}
+
+void Stress::register_long(const Job& job) {
+  for (int k = 0; k < 4; ++k) {
+    uint64_t begin = job.operand[k] & ~15ull;
+    uint64_t end = (job.operand[k] + static_cast<uint64_t>(job.length[k]) + 15) & ~15ull;
+    long_areas[begin] = LongArea{end, job.id, k};
+  }
+  if (job.stop != LongStop::None) long_watch.push_back(job.id);
+}
+
+// The stops planned for long jobs whose loads have been seen.
+void Stress::long_stops() {
+  uint64_t now = bench.cycle();
+  for (size_t i = 0; i < long_watch.size();) {
+    Job& job = jobs[long_watch[i]];
+    bool waiting = !job.recorded && !job.dropped;
+    if (waiting && (!job.loads_seen || now < job.loads_seen + job.stop_delay)) {
+      ++i;
+      continue;
+    }
+    long_watch.erase(long_watch.begin() + static_cast<long>(i));
+    if (!waiting) continue;
+    RingState& ring = rings[ring_slot[job.ring]];
+    switch (job.stop) {
+      case LongStop::Abort: abort(ring); break;
+      case LongStop::Reset: ring_reset(ring); break;
+      case LongStop::Zeroize:
+        // the key_slot byte of a long job names no slot that it reads
+        zeroize_slot(job.desc.key_slot < lzp::NumSlots
+                         ? job.desc.key_slot
+                         : used_slots[bench.random.below(static_cast<uint32_t>(used_slots.size()))]);
+        break;
+      case LongStop::Quiesce:
+        if (!quiesce) toggle_quiesce();
+        break;
+      case LongStop::Outage:
+        if (outage_until) break;
+        bench.entropy.stopped = true;
+        outage_until = now + (bench.random.percent(50) ? entropy_timeout / 3
+                                                       : entropy_timeout * 2 + bench.random.below(2000));
+        break;
+      default: break;
+    }
+    ++long_stop_counts[static_cast<int>(job.stop)];
+  }
+}
+
+LongArea* Stress::long_area_at(uint64_t address) {
+  auto found = long_areas.upper_bound(address);
+  if (found == long_areas.begin()) return nullptr;
+  --found;
+  return address < found->second.end ? &found->second : nullptr;
+}
+
+// Each load of a long operand is one of its bursts, in the order b, m, e,
+// the lower part of a split operand first, and each burst once.
+void Stress::long_load(uint64_t address, int beats, uint64_t edge) {
+  LongArea* area = long_area_at(address);
+  if (!area) {
+    if (beats > 6)
+      fail("operand load of " + std::to_string(beats) + " beats at " + hex(address) +
+           ", which holds no long-integer operand" + spec("2.4"));
+    return;
+  }
+  Job& job = jobs[area->job];
+  int k = area->operand;
+  std::string what = where(job) + ": load of " + std::to_string(beats) + " beats at " + hex(address);
+  if (!job.lengths_ok) fail(what + ", although the job fails its length check" + spec("12.4"));
+  if (k == 3) fail(what + ", inside its result area");
+  auto bursts = lzp::long_bursts(job.operand[k], job.length[k]);
+  size_t index = 0;
+  while (index < bursts.size() && bursts[index].first != address) ++index;
+  std::string name(1, "bme"[k]);
+  if (index == bursts.size() || bursts[index].second != address + 16ull * beats)
+    fail(what + ", which is not a burst of " + name + spec("12.2"));
+  if (k < job.last_operand)
+    fail(what + " of " + name + " after a load of " + "bme"[job.last_operand] + spec("12.2"));
+  if (index == 1 && !job.loaded.count(bursts[0].first))
+    fail(what + ", the upper part of " + name + " before its lower part" + spec("12.2"));
+  if (!job.loaded.insert(address).second) fail(what + ", a second load of that burst");
+  job.last_operand = k;
+  if (!job.loads_seen) {
+    job.loads_seen = edge;
+    job.loads_entropy = bench.entropy.consumed;
+  }
+}
+
+void Stress::long_store(uint64_t address, int beats) {
+  LongArea* area = long_area_at(address);
+  if (!area) {
+    if (beats > 6)
+      fail("result store of " + std::to_string(beats) + " beats at " + hex(address) +
+           ", which holds no long-integer result" + spec("2.4"));
+    return;
+  }
+  Job& job = jobs[area->job];
+  std::string what = where(job) + ": store of " + std::to_string(beats) + " beats at " + hex(address);
+  if (!job.lengths_ok) fail(what + ", although the job fails its length check" + spec("12.4"));
+  if (area->operand != 3) fail(what + ", into an input");
+  auto bursts = lzp::long_bursts(job.operand[3], job.length[3]);
+  size_t index = 0;
+  while (index < bursts.size() && bursts[index].first != address) ++index;
+  if (index == bursts.size() || bursts[index].second != address + 16ull * beats)
+    fail(what + ", which is not a burst of the result" + spec("12.2"));
+  if (index == 1 && !job.store_bursts.count(bursts[0].first))
+    fail(what + ", the upper part of the result before its lower part" + spec("12.2"));
+  if (!job.store_bursts.insert(address).second) fail(what + ", a second store of that burst");
+}
+
+// =============================================================================
 // Monitor
 // =============================================================================
 
@@ -1377,10 +1732,13 @@ void Stress::monitor() {
 
   // memory port: fetches, record writes, beats
   if (dut->axi_ar_valid && !ar_pending && dut->axi_ar_id == 0) fetch_started(dut->axi_ar_addr, edge);
+  if (dut->axi_ar_valid && dut->axi_ar_ready && dut->axi_ar_id == 1)
+    long_load(dut->axi_ar_addr, dut->axi_ar_len + 1, edge);
   ar_pending = dut->axi_ar_valid && !dut->axi_ar_ready;
   if (dut->axi_aw_valid && !aw_pending) aw_rise = edge;
   if (dut->axi_aw_valid && dut->axi_aw_ready) {
     write_bursts.push_back(Burst{dut->axi_aw_id, dut->axi_aw_addr, dut->axi_aw_len + 1});
+    if (dut->axi_aw_id == 2) long_store(dut->axi_aw_addr, dut->axi_aw_len + 1);
     if (dut->axi_aw_id == 3) {
       size_t index = bench.memory.write_log.size();
       RingState* ring = ring_at(dut->axi_aw_addr, true);
@@ -1603,6 +1961,16 @@ void Stress::reset_started(RingState& ring, uint64_t edge) {
 void Stress::stored(uint64_t rise, uint16_t strobe) {
   Burst& burst = write_bursts.front();
   uint64_t address = (burst.address & ~15ull) + 16ull * write_beat;
+  LongArea* area = burst.id == 2 ? long_area_at(address) : nullptr;
+  if (area && area->operand == 3) {
+    const Job& job = jobs[area->job];
+    uint64_t first = burst.address & ~15ull;
+    auto bytes = lzp::store_bytes({first, first + 16ull * burst.beats}, job.operand[3], job.length[3]);
+    uint16_t want = result_strobe(address, bytes);
+    if (strobe != want)
+      fail(where(job) + ": W beat at " + hex(address) + " with WSTRB " + hex(strobe) + ", expected " + hex(want) +
+           spec("12.2"));
+  }
   if (burst.id == 2 && strobe) {
     auto found = output_owner.upper_bound(address + 15);
     if (found != output_owner.begin()) {
@@ -1655,8 +2023,11 @@ void Stress::fetch_started(uint64_t address, uint64_t cycle) {
 // =============================================================================
 
 std::string Stress::where(const Job& job) const {
-  return "ring " + std::to_string(job.ring) + " index " + std::to_string(job.index) + " (" + kind_name(job.kind) +
-         ", opcode " + std::to_string(job.desc.opcode) + ", doorbell at " + std::to_string(job.doorbell) + ")";
+  std::string text = "ring " + std::to_string(job.ring) + " index " + std::to_string(job.index) + " (" +
+                     kind_name(job.kind) + ", opcode " + std::to_string(job.desc.opcode) + ", doorbell at " +
+                     std::to_string(job.doorbell);
+  if (job.is_long && job.lengths_ok) text += ", " + lzp::LongJob::from(job.desc).describe();
+  return text + ")";
 }
 
 Bn Stress::draw(int entry, uint64_t index) {
@@ -1716,7 +2087,13 @@ void Stress::record_landed(size_t log_index) {
   job.record_issue = issue.first;
   statuses[record.status]++;
   kind_statuses[{static_cast<int>(job.kind), record.status}]++;
-  if (record.status < 15) bench.cover(cover::Status + record.status);
+  if (cover::status_event(record.status) >= 0) bench.cover(cover::status_event(record.status));
+  if (job.is_long && job.lengths_ok)
+    bench.cover(job.kind == Kind::ModexpPub ? cover::ModexpPub
+                : job.kind == Kind::Modexp  ? cover::Modexp
+                                            : cover::ModexpPrime);
+  if (job.kind == Kind::BadOpcode && job.desc.opcode >= 0x0B && job.desc.opcode <= 0x0E)
+    bench.cover(cover::OpcodeReserved);
   check_job(job, record, write.accept_cycle);
 }
 
@@ -1769,6 +2146,10 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
   if (record.cycles > issue - job.doorbell)
     fail(what + ": cycle count " + std::to_string(record.cycles) + " above the " +
          std::to_string(issue - job.doorbell) + " cycles from doorbell to record");
+  if (job.is_long) {
+    long_cycles += record.cycles;
+    check_long_job(job, record);
+  }
 
   // abort window: own statuses first, then ABORTED, flush records with no count
   if (job.abort >= 0 && job.abort == ring.abort) {
@@ -1855,7 +2236,8 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
         fail(what + ": result beat with WSTRB set first presented at cycle " + std::to_string(rise) +
              ", after the zeroization at " + std::to_string(zeroized) + spec("9.6"));
   }
-  if (status == lzp::StOk) check_result(job, versions, plain);
+  if (status == lzp::StOk && job.is_long) check_long_result(job);
+  else if (status == lzp::StOk) check_result(job, versions, plain);
 }
 
 // OK results against the model and OpenSSL. Results that depend on drawn
@@ -1996,6 +2378,88 @@ bool Stress::match_point_mul(Job& job, const KeySet& keys, const std::vector<uin
   return false;
 }
 
+// The model's result of a long job with the blinding word at an entropy index.
+lzp::Expected Stress::long_expected(const Job& job, uint64_t word) {
+  auto reader = [this](uint64_t address, size_t length) { return bench.memory.read(address, length); };
+  shadow.entropy_used = word;
+  return shadow.execute(job.ring, job.desc, reader);
+}
+
+// Loads, stores and the scrub of a long job, whatever its status. A job that
+// was stopped or hit by a store error may leave part of its result.
+void Stress::check_long_job(Job& job, const lzp::CompletionRecord& record) {
+  uint8_t status = record.status;
+  std::string what = where(job) + " ended " + lzp::status_name(status);
+  bool flushed = status == lzp::StAborted && record.cycles == 0;
+  if (!job.lengths_ok || flushed) {
+    if (job.loads_seen || !job.store_bursts.empty())
+      fail(what + " with a count of " + std::to_string(record.cycles) + " but moved an operand" + spec("12.4"));
+    return;
+  }
+  if (record.cycles < static_cast<uint32_t>(lzp::LongScrubCycles))
+    fail(what + " after " + std::to_string(record.cycles) + " cycles, below the " +
+         std::to_string(lzp::LongScrubCycles) + " cycles of its scrub" + spec("12.9"));
+
+  size_t loads = 0;
+  for (int k = 0; k < 3; ++k) loads += lzp::long_bursts(job.operand[k], job.length[k]).size();
+  size_t stores = lzp::long_bursts(job.operand[3], job.length[3]).size();
+  bool all_loads = status == lzp::StOk || status == lzp::StOperandInvalid || status == lzp::StEntropyError ||
+                   (status == lzp::StBusError && !job.load_error);
+  if (all_loads && job.loaded.size() != loads)
+    fail(what + " after " + std::to_string(job.loaded.size()) + " of its " + std::to_string(loads) +
+         " load bursts" + spec("12.4"));
+  bool may_store = status == lzp::StOk || status == lzp::StAborted || (status == lzp::StBusError && job.store_error);
+  if (!may_store && !job.store_bursts.empty()) fail(what + " but stored its result" + spec("12.3"));
+  if (status == lzp::StOk && job.store_bursts.size() != stores)
+    fail(what + " after " + std::to_string(job.store_bursts.size()) + " of its " + std::to_string(stores) +
+         " store bursts" + spec("12.2"));
+  if (status == lzp::StOk || job.store_bursts.empty()) return;
+
+  // every byte of a cut-off store is the result byte or the 0xEE it held
+  lzp::LongJob shape = lzp::LongJob::from(job.desc);
+  uint64_t blinding = shape.prime ? shadow.entropy.word(job.loads_entropy) : 0;
+  Bn value = lzp::gmp_powm(job.base, lzp::long_exponent(shape, job.modulus, job.exponent, blinding), job.modulus);
+  auto want = value.bytes(static_cast<size_t>(job.length[3]), shape.out_big);
+  auto seen = bench.memory.read(job.operand[3], static_cast<size_t>(job.length[3]));
+  for (size_t i = 0; i < seen.size(); ++i)
+    if (seen[i] != 0xEE && seen[i] != want[i])
+      fail(what + ": result byte " + std::to_string(i) + " is " + hex(seen[i]) +
+           ", neither its old value 0xee nor the result byte " + hex(want[i]) + spec("12.3"));
+}
+
+// An OK result against the model (GMP) with the first word taken after the
+// job's loads as r, then against OpenSSL.
+void Stress::check_long_result(Job& job) {
+  std::string what = where(job);
+  if (!job.loads_seen) fail(what + ": OK without a load of its operands");
+  auto seen = bench.memory.read(job.operand[3], static_cast<size_t>(job.length[3]));
+  lzp::Expected expected = long_expected(job, job.loads_entropy);
+  if (expected.status != lzp::StOk || expected.writes.empty())
+    fail("harness: the model gives " + std::string(lzp::status_name(expected.status)) + " for " + what);
+  if (expected.writes[0].second != seen) {
+    std::string other;
+    if (expected.blinded)
+      for (uint64_t index = job.entropy_first; index <= bench.entropy.consumed && other.empty(); ++index) {
+        if (index == job.loads_entropy) continue;
+        lzp::Expected candidate = long_expected(job, index);
+        if (!candidate.writes.empty() && candidate.writes[0].second == seen)
+          other = ", but equals the result with entropy word " + std::to_string(index);
+      }
+    fail(what + ": result differs from the model" +
+         (expected.blinded ? " with entropy word " + std::to_string(job.loads_entropy) + " as r" + other +
+                                 spec("12.6")
+                           : spec("12.2")));
+  }
+  lzp::LongJob shape = lzp::LongJob::from(job.desc);
+  Bn value = Bn::from_bytes(seen.data(), seen.size(), shape.out_big);
+  Bn exponent = lzp::long_exponent(shape, job.modulus, job.exponent, expected.blinding);
+  if (!(openssl_mod_exp(job.base, exponent, job.modulus) == value))
+    fail("harness: the model and OpenSSL's BN_mod_exp disagree on " + what);
+  if (shape.prime && job.modulus_prime && !(openssl_mod_exp(job.base, job.exponent, job.modulus) == value))
+    fail(what + ": result differs from b^e mod m for a prime m" + spec("12.2"));
+  ++long_results;
+}
+
 // =============================================================================
 // Register checks
 // =============================================================================
@@ -2114,7 +2578,8 @@ void Stress::final_checks() {
     for (const auto& range : job.outputs) inside |= write.begin >= range.first && write.end <= range.second;
     if (!inside) fail("result store at " + hex(write.begin) + " outside the outputs of " + where(job));
     if (job.dropped) continue;
-    if (job.status != lzp::StOk && job.status != lzp::StAborted && job.status != lzp::StKeyZeroized)
+    bool stopped_store = job.status == lzp::StBusError && job.store_error;
+    if (job.status != lzp::StOk && job.status != lzp::StAborted && job.status != lzp::StKeyZeroized && !stopped_store)
       fail(where(job) + ": result stored although the job ended " + lzp::status_name(job.status) + spec("5.4"));
     if (!write.responded || write.response_cycle >= job.record_issue)
       fail(where(job) + ": record issued at cycle " + std::to_string(job.record_issue) +
@@ -2138,7 +2603,14 @@ void Stress::final_checks() {
   for (const auto& entry : statuses)
     std::printf(" %s %d", entry.first < 0 ? "dropped" : lzp::status_name(entry.first), entry.second);
   std::printf("\n");
-  for (int kind = 0; kind <= static_cast<int>(Kind::CurveLoad); ++kind) {
+  std::printf("stress: %d long jobs, about %llu cycles planned and %llu counted, %d results checked, %d with an "
+              "invalid input, %d with a bus error, stops",
+              long_jobs, static_cast<unsigned long long>(long_spent), static_cast<unsigned long long>(long_cycles),
+              long_results, long_invalid, long_bus_errors);
+  for (int stop = 1; stop < LongStopCount; ++stop)
+    std::printf(" %s %d", stop_name(static_cast<LongStop>(stop)), long_stop_counts[stop]);
+  std::printf("\n");
+  for (int kind = 0; kind < KindCount; ++kind) {
     std::printf("stress: %-14s", kind_name(static_cast<Kind>(kind)));
     for (const auto& entry : kind_statuses)
       if (entry.first.first == kind) std::printf(" %s %d", lzp::status_name(entry.first.second), entry.second);
@@ -2215,9 +2687,11 @@ void Stress::scan_for_keys() {
 // Cases
 // =============================================================================
 
-LZP_TEST(stress_short_1, 1501) { Stress(bench, Settings{420, 8, 0, 1100000}).run(); }
-LZP_TEST(stress_short_2, 1502) { Stress(bench, Settings{420, 8, 0, 1100000}).run(); }
-LZP_TEST(stress_short_3, 1503) { Stress(bench, Settings{420, 8, 0, 1100000}).run(); }
+// Long jobs of 256 to 512 bits, planned at about 400,000 cycles. Aborts and
+// refusals leave about a third of that in the counts.
+LZP_TEST(stress_short_1, 1501) { Stress(bench, Settings{420, 8, 0, 1100000, 8, 512, 400000}).run(); }
+LZP_TEST(stress_short_2, 1502) { Stress(bench, Settings{420, 8, 0, 1100000, 8, 512, 400000}).run(); }
+LZP_TEST(stress_short_3, 1503) { Stress(bench, Settings{420, 8, 0, 1100000, 8, 512, 400000}).run(); }
 
 // Reduction of the flush record that stress_long_1 saw issued under QUIESCE.
 // The first flush record's response is held 300 cycles and QUIESCE is set
@@ -2253,15 +2727,15 @@ LZP_TEST(stress_quiesce_flush_wait, 1521) {
 
 LZP_LONG_TEST(stress_long_1, 1511) {
   bench.cycle_limit = 12000000;
-  Stress(bench, Settings{1500, 30, 0, 6000000}).run();
+  Stress(bench, Settings{1500, 30, 0, 6000000, 5, 1024, 1000000}).run();
 }
 LZP_LONG_TEST(stress_long_2, 1512) {
   bench.cycle_limit = 12000000;
-  Stress(bench, Settings{1500, 30, 4, 6000000}).run();
+  Stress(bench, Settings{1500, 30, 4, 6000000, 5, 1024, 1000000}).run();
 }
 LZP_LONG_TEST(stress_long_3, 1513) {
   bench.cycle_limit = 12000000;
-  Stress(bench, Settings{1500, 30, 0, 6000000}).run();
+  Stress(bench, Settings{1500, 30, 0, 6000000, 5, 1024, 1000000}).run();
 }
 
 }  // namespace tb
