@@ -240,8 +240,8 @@ with a memory latency of 10 cycles.
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 52 ps to spare (synthesis estimate, 667,690 cells, 91,632 of them registers), run on the long-integer RTL before the one-branch input checks and the scrub of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
-| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, 11 of them on the RTL of release 1.0.0 and `lzp_bn` on the long-integer RTL. gfpmul, dma, seq and rand have changed since their layout and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 94 ps to spare (synthesis estimate, 663,261 cells, 91,636 of them registers), run on the RTL of commit 3a70de1, before this tree's changes of `lzp_bn` and `lzp_dma` and the split of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
+| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | missed after two attempts on the RTL of release 1.0.0, and not run on the long-integer RTL: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The CI run of 91da540 marked these figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check. After the correction `make coverage` passed on its own with the same figures (`lzp_bn` 99.6 % of lines, `lzp_gfpmul_long` 95.7 %, `lzp_dma_bn` 100 %, `lzp_seq_rom_long` 93.3 %) | `make coverage` (in `.ci/run`) |
@@ -283,8 +283,8 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
 | Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 16 jobs in each PRIME setting (1,388,993 without PRIME and 1,432,401 with it, at the ports). The 200-job run was not made (section 5) | `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
-| Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 46,713 cells (7,910 registers) with 40 ps to spare, `lzp_gfpmul` with its long mode and scrub 218,640 cells (35,858 registers) with 61 ps, `lzp_seq` 27,071 cells with 3 ps, `lzp_dma` 38,276 cells with 5 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
-| Layout of `lzp_bn` at both corners | as for every unit | passes: 62,619 cells, setup slack 164.9 ps (WC) and 582.5 ps (BC), hold slack 69.1 ps and 9.3 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
+| Synthesis of the long-integer units at 384 MHz | met | on this tree's RTL: `lzp_bn` 40,310 cells (7,996 registers) with 22 ps to spare, 47,809 cells before its span lookups were rebuilt; `lzp_gfpmul` with its long mode split into modules 222,728 cells (35,858 registers) with 20 ps, 218,640 cells and 61 ps before the split; `lzp_dma` 38,284 cells (6,282 registers) with 32 ps. Unchanged in their logic: `lzp_seq` 27,071 cells with 3 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
+| Layout of `lzp_bn` at both corners | as for every unit | passes on the RTL of commit 3a70de1, before this tree's changes of the unit: 63,587 cells, setup slack 202.7 ps (WC) and 796.0 ps (BC), hold slack 42.5 ps and 7.5 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
 
 The six cases that CI leaves out (`LONG_INT_SLOW`) passed on this RTL, each
 run alone with `+verbose` by the binary of `make test-top-long-int-full`.
