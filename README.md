@@ -238,7 +238,7 @@ with a memory latency of 10 cycles.
 | P-256 SIGN | at most 70,000 cycles | 50,274 | `make test-top` (`cycles_ecdsa_secp256r1`) |
 | P-256 VERIFY | at most 90,000 cycles | 48,942 | `make test-top` (`cycles_ecdsa_secp256r1`) |
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
-| Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const` (CI: sect163k1 at 200, the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
+| Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const-ci` (CI: the five sect163k1 pairs at 200, secp128r2 and X25519 at 2), `make test-const` (every pair, sect163k1 at 200 and the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
 | Clock, whole design, ASAP7 slow corner | 384 MHz | met with 94 ps to spare (synthesis estimate, 663,261 cells, 91,636 of them registers), run on the RTL of commit 3a70de1, before this tree's changes of `lzp_bn` and `lzp_dma` and the split of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
@@ -247,7 +247,7 @@ with a memory latency of 10 cycles.
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The CI run of 91da540 marked these figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check. After the correction `make coverage` passed on its own with the same figures (`lzp_bn` 99.6 % of lines, `lzp_gfpmul_long` 95.7 %, `lzp_dma_bn` 100 %, `lzp_seq_rom_long` 93.3 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
-| Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci`, `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
+| Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci` of the release CI (the full table, before CI ran only the rows of changed units), `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
 
 The counts of every program at the ports are listed in the table below. VERIFY counts depend on the bits of u1 and u2.
 
