@@ -765,6 +765,17 @@ without CURVE_PERM are mixed in. Each ring owns a slot loaded through the key
 window, one loaded through the secure port and one written by its KEYGEN
 jobs, and jobs also name slots of other rings.
 
+MODEXP_PUB, MODEXP and MODEXP with PRIME jobs go to the same rings, up to a
+budget of planned cycles per case, with long descriptors whose lengths fail
+the length check beside them. Their moduli have 256 to 512 bits in the short
+cases and up to 1,024 bits in the long ones, with random values, some inputs
+that fail a check of section Long-Integer Programs of the interface
+specification, every operand at a random offset or across 4 KiB, and random
+byte orders. Some get SLVERR or DECERR on one operand or on the result, and
+some get an abort or a reset of their ring, a ZEROIZE of the slot their
+key_slot byte names, QUIESCE or an entropy outage once their loads are seen.
+Lanzhou-PKA Top Testbench, section Random Stress, gives the mix.
+
 Doorbells post one to four descriptors, and software consumes records with a
 random lag, so completion rings fill. The memory latency, the ready and valid
 rates of every memory channel, reordering and interleaving, the register
@@ -809,6 +820,19 @@ The checks are listed in the table below.
        each has its response before the job's record is issued. A job that
        ends KEY_ZEROIZED first presents no result beat with WSTRB set after
        the last zeroization of its slot.
+   * - Long-integer jobs
+     - The status is the model's for the inputs and bus errors, or ABORTED
+       under an abort, or ENTROPY_ERROR for PRIME with an ENT_TIMEOUT wait,
+       and never KEY_ZEROIZED. An OK result equals the model's (GMP) with the
+       first entropy word taken after the job's first load as r, OpenSSL's
+       ``BN_mod_exp`` and, for a prime m, b^e mod m. A store cut off by an
+       abort or a bus error leaves only result bytes. Every load and store
+       is one of the operand's bursts, in the order b, m, e, lower part
+       first, each once, and complete where the status requires it. Every
+       W beat strobes the result bytes only, and every executed job counts
+       the 256 cycles of its scrub. A refused or flushed job moves nothing,
+       and no burst of more than six beats touches anything but a long
+       operand.
    * - Key isolation
      - Every key the slots held, including keys found from KEYGEN results
        and every draw an interrupted KEYGEN may have written, is searched in
@@ -847,17 +871,20 @@ descriptors and then drains every ring.
    * - Test
      - Scenario
    * - ``stress_short_1``
-     - Seed 1501, 420 descriptors, at most 8 on secp128r2.
+     - Seed 1501, 420 descriptors, at most 8 on secp128r2, long jobs of up
+       to 512 bits for 8 % of the descriptors up to 400,000 planned cycles.
    * - ``stress_short_2``
-     - Seed 1502, 420 descriptors, at most 8 on secp128r2.
+     - Seed 1502, as ``stress_short_1``.
    * - ``stress_short_3``
-     - Seed 1503, 420 descriptors, at most 8 on secp128r2.
+     - Seed 1503, as ``stress_short_1``.
    * - ``stress_long_1`` (long)
-     - Seed 1511, 1,500 descriptors, at most 30 on secp128r2.
+     - Seed 1511, 1,500 descriptors, at most 30 on secp128r2, long jobs of
+       up to 1,024 bits for 5 % of the descriptors up to 1,000,000 planned
+       cycles.
    * - ``stress_long_2`` (long)
-     - Seed 1512, 1,500 descriptors, at most 30 on secp128r2 and 4 on P-256.
+     - Seed 1512, as ``stress_long_1`` with at most 4 on P-256.
    * - ``stress_long_3`` (long)
-     - Seed 1513, 1,500 descriptors, at most 30 on secp128r2.
+     - Seed 1513, as ``stress_long_1``.
    * - ``stress_quiesce_flush_wait``
      - The flush record that ``stress_long_1`` saw under QUIESCE, reduced.
        Three descriptors of a disabled ring are flushed with 300 cycles of
@@ -868,8 +895,10 @@ descriptors and then drains every ring.
 
 The register file is not visible at the ports, so a key reaching another
 ring's job is caught only through that job's results and the port scans.
-CURVE_LOAD that passes, X25519, bus errors and halts are left out of the
-scenario.
+CURVE_LOAD that passes, X25519, halts and bus errors on elliptic-curve jobs
+are left out of the scenario. The record of a long job stopped by an abort
+is not timed against the 2,500 cycles of the specification, because the
+stress cannot tell how long the job's transactions waited.
 
 Long-Integer Programs
 =====================
@@ -1041,8 +1070,9 @@ operands, and the state of the rings and slots when a register write is
 issued) are passed to the wrapper one per cycle on ``tb_event_i`` and counted
 by a cover property each. ``make coverage`` prints the count of every point
 and fails on a point that no test reaches unless it is excluded in
-``dv/coverage/exclusions.txt`` with a reason. The groups are listed in the
-table below.
+``dv/coverage/exclusions.txt`` with a reason. It also fails when a point
+declared in the wrapper has no count in the merged data, or a counted point
+is not declared there. The groups are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1056,9 +1086,14 @@ table below.
      - CURVE_LOAD of each field type, every Weierstrass opcode on a binary
        and a prime curve, X25519 on the Montgomery curve, counted at the
        completion.
+   * - Long-integer opcode
+     - Bench
+     - MODEXP_PUB, MODEXP without PRIME and MODEXP with PRIME, counted at
+       the completion of a job that passed its length check, and a reserved
+       opcode 0x0B to 0x0E.
    * - Status
      - Bench
-     - Every completion status 0x00 to 0x0E.
+     - Every completion status 0x00 to 0x10.
    * - Rings
      - Bench
      - A doorbell with the completion ring full, coalescing by count and by
@@ -1095,9 +1130,12 @@ The abort and reset classes are judged by the bench when the CTRL write is
 issued, from the transfers outstanding on the memory port and the ring's
 jobs, so a transfer of another ring can be counted for the ring.
 
-No point is excluded. 8 reads in flight are reached by the CURVE_LOAD and
-VERIFY cases of section Memory Port Limits and 4 writes by
-``inflight_writes_max``. The engine never stalls a B response, so the
-wrapper asserts BREADY high in every cycle out of reset but the first one
-after its release (``a_b_ready_high``), in every case, instead of covering
-a stall of B.
+No point is excluded. The long-integer points are reached by the CI cases of
+section Long-Integer Programs, and all but the reserved opcode also by
+``stress_short_1`` to ``stress_short_3``, as Lanzhou-PKA Top Testbench,
+section Cover Points, lists. 8 reads in flight are reached by the CURVE_LOAD
+and VERIFY cases of section Memory Port Limits and 4 writes by
+``inflight_writes_max``. The engine never stalls a B response, so the wrapper
+asserts BREADY high in every cycle out of reset but the first one after its
+release (``a_b_ready_high``), in every case, instead of covering a stall of
+B.
