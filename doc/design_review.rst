@@ -342,3 +342,26 @@ design or of its tests, and each covering test was run on the changed RTL.
      - Top-level ``modexp_bus_error_beat_slverr``,
        ``modexp_bus_error_beat_decerr``, ``modexp_bus_error_burst_slverr``
        and ``modexp_bus_error_burst_decerr``
+   * - C9
+     - Every long job of the stress scenario failed its length check,
+       because the scenario placed no operands, so aborts, ring resets,
+       zeroization, QUIESCE, bus errors and entropy time-outs never met a
+       long job that ran.
+     - medium
+     - The scenario places MODEXP_PUB and MODEXP jobs with real operands of
+       256 to 512 bits (1,024 in the long cases) across rings, lands stops,
+       bus errors and entropy outages on them, and checks each result
+       against the model and OpenSSL, every burst, every W strobe and the
+       scrub time.
+     - Top-level ``stress_short_1`` to ``stress_short_3`` (CI) and
+       ``stress_long_1`` to ``stress_long_3`` (``make test-top-long``)
+   * - C10
+     - No cover point counted OPERAND_INVALID, LENGTH_ERROR or the long
+       opcodes, and the coverage report counted whatever points appeared in
+       its data, so a point lost from the build would have passed unseen.
+     - low
+     - Cover points for both status codes, MODEXP_PUB, MODEXP with and
+       without PRIME and the reserved opcodes. The report fails on a
+       declared point without a count and on a counted point that is not
+       declared.
+     - ``make coverage``: 108 of 108 cover points

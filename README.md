@@ -309,8 +309,6 @@ listed failure does not fail CI. One case is listed there now
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
 | A full `.ci/run` takes 75 minutes, against the limit of 40 | the run of commit 91da540 in a clean clone with an empty HOME took 4,476 s on the 8-core machine, with two to four single long-integer cases running beside it, and failed only in `test-host` (VERSION, corrected since) and the coverage report that depends on it (1,394,343 checks passed). The release run took 3,420 s on an idle machine. The long-integer cases of CI add about 2,000 to 2,800 CPU seconds and their coverage runs about 1,000 more, an estimate from the cases' cycle counts. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`; running them once, under Verilator with coverage, is the change planned for this and is not made |
-| The stress cases never run a long job that passes the length check | their long jobs carry lengths outside the limits and end with LENGTH_ERROR, because the stress scenario places no operands. Aborts, ring resets, bus errors and entropy time-outs meet long jobs only in the long-integer cases, one at a time |
-| The testbench's status cover points stop at status 14 | OPERAND_INVALID and LENGTH_ERROR are checked by the cases but counted by no cover point, and no cover point counts the long opcodes |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
 | The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
