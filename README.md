@@ -333,6 +333,12 @@ listed failure does not fail CI. One case is listed there now
 | The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
 | Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
+| A long-store word whose tag is set after the span lookup is sent as zero bytes and the job ends OK | the store checks the tags of its whole area in one lookup before AW and refuses a tagged area with FAULT; a tag set between the lookup and the word's read can come only from a write into the area during the store, which no program makes, and the job then completes with zeros in place of that word instead of FAULT (`make test-dma`, `long_tag_after_lookup`) |
+| The proofs of the product feed of `lzp_bn` hold at reduced size | `make formal-bn` proves at 4 slots and 4 lanes, with products of 1 to 3 chunks and plain A up to 8 words, that every fetch of A is served in time with the right word; products up to 64 words rest on the argument in Lanzhou-PKA Architecture, section Long-Integer Unit, and on `make test-bn`, whose multiplier model follows the long mode's row order without being cycle-exact |
+| `make mutants-ci` selects rows by the files of their unit only | a change to a shared file (`lzp_pkg.sv`, the RAM wrappers, the ALU files that `lzp_inv` uses) or to a testbench marks no unit changed, so its rows wait for the next `make mutants` of a release; the run prints the units it found changed |
+| An assertion with a consecutive repetition of four or more cycles slows every assertion of the design in the simulator by 20 to 40 times | the two such assertions (`a_scrub_length` of `lzp_rf`, `a_blind_fixed` of `lzp_rand`) now count with a register instead, which took a 2,048-bit MODEXP job from 6,139 to 49,293 cycles per CPU second (`make top-speed`); nothing stops a new one, and a build without assertions still runs about 1.9 times faster |
+| The fault-injection build of the top runs at about 4,000 cycles a second | the injector's forces and releases are the likely cause, which was not looked into; the fault cases are short |
+| The stress scenario puts bus errors on whole bursts of long operands only | none lands on an elliptic-curve job's transfers in the stress cases, a long job stopped by an abort is not timed against the stop-to-record bound there, and the count classes of long jobs are not compared, because stalls move the counts |
 | A short store puts the register's bytes above the operand's length on W without their strobes | the specification fixes WSTRB, not the data of bytes without a strobe. The stored values are reduced below p or n, so those bytes are zero in every program, but no check covers it |
 | The stress scenario judges QUIESCE and ring resets by a record's AW, not by its issue to the record writer | a record reaches AW three cycles after its issue and waits further behind job stores, so a record issued before the edge can be flagged; the checks allow one cycle (`stress_long_1` and `stress_short_1` pass) |
 | The stress scenario's interrupt model compares U with COAL_CNT only at a record handshake | the specification compares at every edge, so a COAL_CNT written below a running U fires at once; the scenario writes COAL_CNT only on an idle ring, and the host unit test `coalesce_lowered` checks the rule |
