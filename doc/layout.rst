@@ -281,11 +281,38 @@ the wires estimated from the global route, and the routed wires took 12.5 ps
 of it. The hold margin of the top is therefore 30 ps in ``pnr/config.mk``.
 The units keep 10 ps, because each of them meets hold alone.
 
-The whole block has not been laid out on the RTL of commit 3a70de1, so the
-30 ps margin has not been tried. The run was held back while another
-measurement used the machine's memory, and that measurement had not ended
-when the time set aside for the run was over. The figures of the whole
-design on that RTL are those of ``make synth`` in section Units and Sizes.
+A third attempt, with the 30 ps margin, ran on the RTL of commit 535b52f,
+which holds ``lzp_bn`` after its review fixes, the split long mode and the
+span lookup of ``lzp_dma``. It differs from the RTL of this tree only in
+assertion code of ``lzp_rf`` and ``lzp_rand``, which synthesis does not read.
+It routed and met setup and hold at both corners. Its figures are given in
+the table below, as the flow's sign-off report gives them. The machine ran
+a full CI and other simulations beside it, so the time is longer than on an
+idle machine.
+
+==============================  ===========================================
+Figure                          Third attempt, RTL 535b52f, ``make pnr-top``
+==============================  ===========================================
+Synthesis                       667,225 cells, 91,716 of them registers,
+                                17 ps to spare by the synthesis estimate
+Die                             618.4 um by 618.4 um (382,410 um2)
+Cells                           963,267 in the sign-off report, the 34
+                                macros included
+Cell and macro area             138,958 um2, 36.8 % of the core
+Setup slack WC / BC             24.9 ps / 603.8 ps
+Hold slack WC / BC              54.2 ps / 18.8 ps
+Router DRC violations           0
+Unrouted nets                   0
+Merged GDS                      ``6_final.gds``, 1,244 MiB, the three macro
+                                types empty as allowed
+Equivalence                     not finished when this tree was handed
+                                over (section Limits)
+Layout time                     63.4 minutes with ``PNR_CORES=4``
+==============================  ===========================================
+
+The third attempt meets every timing and routing figure of the sign-off
+rule. The block passes only once its routed netlist is proved equal to the
+RTL, which this run had not shown when it was recorded.
 
 Equivalence
 ===========
@@ -342,12 +369,14 @@ Limits
 
 The following checks were not run or hold only in part:
 
-* The whole block has not been laid out on the RTL of commit 3a70de1, with
-  ``lzp_bn`` and 34 macros. Its last layout, on commit 8479626, misses hold
-  at WC by 2.5 ps at one endpoint (section Whole Block).
-* The equivalence proof of the whole block ran once, on the routed netlist
-  of commit 8479626. Its pass is taken from the run's printed result,
-  because the run's folder was not kept, and its time is not known.
+* The equivalence proof of the routed netlist of the third whole-block
+  attempt (RTL 535b52f) had not finished when this tree was handed over, so
+  the whole block is not shown to pass. The proof of the second attempt
+  (RTL 8479626) is taken from the run's printed result, because the run's
+  folder was not kept.
+* The units changed in this tree since their layout (bn, dma, the split
+  long mode of gfpmul) have not been laid out alone on it. The whole block
+  holds them.
 * The rows of keystore, curvetab, rf, alu, inv and gf2mul are those of
   commit 8479626, and those units have not been laid out on commit 3a70de1.
 * The gate-level tests ran on the synthesized netlist of commit 8479626, not
