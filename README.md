@@ -242,9 +242,9 @@ with a memory latency of 10 cycles.
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
 | Clock, whole design, ASAP7 slow corner | 384 MHz | met with 94 ps to spare (synthesis estimate, 663,261 cells, 91,636 of them registers), run on the RTL of commit 3a70de1, before this tree's changes of `lzp_bn` and `lzp_dma` and the split of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | missed after two attempts on the RTL of release 1.0.0, and not run on the long-integer RTL: die 541.9 um by 541.9 um, 668,118 cells and 32 macros at 34.2 % utilization, every net routed, no router DRC violation, setup slack 133.1 ps (WC) and 642.7 ps (BC), hold slack -2.5 ps at one endpoint (WC) and 1.4 ps (BC), equivalence of the routed netlist reported as passing by the run, whose log was not kept, so unconfirmed (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
+| Layout, whole block at both corners | the same | third attempt on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), 63.4 minutes with `PNR_CORES=4` on a shared machine. The equivalence proof of its routed netlist had not finished at the hand-over, so the block is not shown to pass. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
-| RTL line and branch coverage, cover points | 90 % each, every cover point | 98.1 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 102 of 102 cover points reached and none excluded. The CI run of 91da540 marked these figures as not valid, because `test-host` still expected VERSION 0x00010000 and failed one check. After the correction `make coverage` passed on its own with the same figures (`lzp_bn` 99.6 % of lines, `lzp_gfpmul_long` 95.7 %, `lzp_dma_bn` 100 %, `lzp_seq_rom_long` 93.3 %) | `make coverage` (in `.ci/run`) |
+| RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
 | Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci` of the release CI (the full table, before CI ran only the rows of changed units), `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
@@ -281,7 +281,7 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 2,048 bits with PRIME | no target | 1,432,401 (1,432,367) | `make test-top-long-int` (`const_modexp_2048_prime`) |
 | MODEXP 4,096 bits, 4,096-bit exponent | no target | 10,702,419 (10,702,385) | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
-| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 16 jobs in each PRIME setting (1,388,993 without PRIME and 1,432,401 with it, at the ports). The 200-job run was not made (section 5) | `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, `make test-top-long-int` (2 jobs), `make test-const-long-int` (200 jobs, not run) |
+| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | missed: at 2,048 bits one record count and one port count over 16 jobs in each PRIME setting (1,388,993 without PRIME and 1,432,401 with it, at the ports), on the RTL before this tree. The 200-job run was started on this tree's RTL in 4 processes beside the final CI and a whole-block layout, and was stopped unfinished at the hand-over (section 5) | `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, `make test-top-long-int-ci` (2 jobs), `make test-const-long-int` (200 jobs, not finished) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
 | Synthesis of the long-integer units at 384 MHz | met | on this tree's RTL: `lzp_bn` 40,310 cells (7,996 registers) with 22 ps to spare, 47,809 cells before its span lookups were rebuilt; `lzp_gfpmul` with its long mode split into modules 222,728 cells (35,858 registers) with 20 ps, 218,640 cells and 61 ps before the split; `lzp_dma` 38,284 cells (6,282 registers) with 32 ps. Unchanged in their logic: `lzp_seq` 27,071 cells with 3 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes on the RTL of commit 3a70de1, before this tree's changes of the unit: 63,587 cells, setup slack 202.7 ps (WC) and 796.0 ps (BC), hold slack 42.5 ps and 7.5 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
@@ -302,13 +302,13 @@ listed failure does not fail CI. One case is listed there now
 |---|---|
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
-| The equal-count rule for MODEXP at 2,048 bits has run over 16 jobs for each PRIME setting, not over 200 (`make test-const-long-int CONST_JOBS=16 CONST_SLICES=4`, one count in each pair) | a job takes about 1.4 million cycles, so the 400 jobs of the two pairs take about 26 CPU hours of simulation, which did not fit the time of this change. CI runs both pairs at 2 jobs. `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, the count class cases `modexp_count_rule` and `modexp_check_order` compare jobs of one class, and `modexp_ignored_fields` compares jobs that differ in ignored fields |
+| The equal-count rule for MODEXP at 2,048 bits has run over 16 jobs for each PRIME setting, not over 200 | the simulation of a long job is now about 8 times faster (6,139 to 49,293 cycles per CPU second, `make top-speed`), so the 400 jobs of `make test-const-long-int` take about 3.2 CPU hours, about 25 minutes on 8 idle cores. A run in 4 processes at low priority beside the final CI and the whole-block layout got too little of the machine and was stopped unfinished. CI runs both pairs at 2 jobs, `make test-seq-modexp` checks 6 inputs at 512 bits for each PRIME setting, and the count class cases `modexp_count_rule`, `modexp_check_order` and `modexp_ignored_fields` compare jobs of one class |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. A product goes to the multiplier only while no product there has its result in a bank that the other reads operands from, and a plain product runs alone, which allows less overlap than the multiplier could take; the programs issue products to an idle unit only, so no count changes |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
-| A full `.ci/run` takes 75 minutes, against the limit of 40 | the run of commit 91da540 in a clean clone with an empty HOME took 4,476 s on the 8-core machine, with two to four single long-integer cases running beside it, and failed only in `test-host` (VERSION, corrected since) and the coverage report that depends on it (1,394,343 checks passed). The release run took 3,420 s on an idle machine. The long-integer cases of CI add about 2,000 to 2,800 CPU seconds and their coverage runs about 1,000 more, an estimate from the cases' cycle counts. The default top-level cases still run twice, under the simulator in `make test` and under Verilator in `make coverage`; running them once, under Verilator with coverage, is the change planned for this and is not made |
+| `.ci/run` is not yet shown within 150 CPU-minutes | the final run of this tree in a clean clone with an empty HOME passed (1,394,349 checks, 0 failed) in 42 min 40 s wall and 218.8 CPU-minutes, with a whole-block layout on 4 threads and an equal-count run beside it (load average 15 to 22 on 8 cores). The previous CI took 463 CPU-minutes under a similar load, against about 210 on an idle machine, so the new CI is estimated at about 100 CPU-minutes there; that was not measured. `.ci/run` prints both times before its closing line |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
 | The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
@@ -330,7 +330,7 @@ listed failure does not fail CI. One case is listed there now
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
 | The context rules of the long port are checked by assertions only | using context 1 while context 0 is longer than 32 words, or lengthening context 0 beyond 32 words while context 1 has a product in flight, gives wrong results without an error |
-| The whole-block layout misses hold at the slow corner by 2.5 ps at one endpoint (`make pnr-top`) | the read data of a keystore RAM macro reaches `u_keystore.rsp_q[205]` through one gate, and the flat clock tree reaches the macro 212 ps before the register. Two attempts were run, the first stopped in a global route short of tracks at 45 % utilization; no repair after routing was made |
+| The whole-block layout is not shown to pass | its third attempt (`make pnr-top`, RTL 535b52f) meets setup and hold at both corners with every net routed and no router DRC violation, but the equivalence proof of its routed netlist had not finished when this tree was handed over |
 | Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
 | A long-store word whose tag is set after the span lookup is sent as zero bytes and the job ends OK | the store checks the tags of its whole area in one lookup before AW and refuses a tagged area with FAULT; a tag set between the lookup and the word's read can come only from a write into the area during the store, which no program makes, and the job then completes with zeros in place of that word instead of FAULT (`make test-dma`, `long_tag_after_lookup`) |
