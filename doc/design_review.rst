@@ -160,7 +160,8 @@ with its reason in ``dv/top/known_issues.txt``.
 The findings on the long-integer extension are listed in the table below,
 with the fix taken into the specification and the test or run that covers
 each as the project stands. Top-level cases of the long-integer programs run
-in ``make test-top-long-int``, outside ``make test`` and CI.
+in ``make test-top-long-int``, and CI runs all but the longest of them
+(``make test-top-long-int-ci`` and the coverage runs).
 
 .. list-table::
    :header-rows: 1
