@@ -906,9 +906,10 @@ Long-Integer Programs
 The cases below test MODEXP_PUB and MODEXP (Lanzhou-PKA Interface
 Specification, section Long-Integer Programs) on the built first stage. They
 are listed by ``lzp_top_tb +list=long-int`` and ``+list=long-int-const`` and
-run in ``make test-top-long-int``, not in ``make test`` or CI. The cases
-were written before the RTL, and this plan does not record their results on
-it. The model of ``dv/top/model/modexp.cpp`` predicts each job with GMP, and
+run in ``make test-top-long-int``. CI runs all but the longest of them, the
+shorter ones in the coverage build and the rest in
+``make test-top-long-int-ci``. The cases were written before the RTL, and
+this plan does not record their results on it. The model of ``dv/top/model/modexp.cpp`` predicts each job with GMP, and
 each result is checked again with OpenSSL's ``BN_mod_exp``. Every job is also
 checked for its load and store bursts and strobes, a count of at least the
 256 cycles of the scrub, and one record count for the jobs of one class of
