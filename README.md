@@ -277,8 +277,8 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | Long product period, back to back | at most C(s) = 2s * ceil(s/4) cycles for s >= 16, and at s = 8 with two contexts interleaved | s = 8 (two contexts): 31.81 cycles against 32. s = 16: 127.60 against 128. s = 32: 511.20 against 512. s = 64: 2,044.00 against 2,048 | `make test-gfpmul-long` |
 | Dependent long products | no target | C(s) plus 14.8, 17.8 and 25.7 cycles a product at s = 16, 32 and 64 | `make test-gfpmul-long` |
 | RSA-2048 public, e = 65537 | no target | 15,515 (15,481) | `make test-top-long-int` (`modexp_pub_2048`, first job) |
-| MODEXP 2,048 bits, 2,048-bit exponent | no target | 1,388,993 (1,388,959) | `make test-top-long-int` (`const_modexp_2048`) |
-| MODEXP 2,048 bits with PRIME | no target | 1,432,401 (1,432,367) | `make test-top-long-int` (`const_modexp_2048_prime`) |
+| MODEXP 2,048 bits, 2,048-bit exponent | no target | 1,388,987 (1,388,953) | `make test-top-long-int-ci` (`const_modexp_2048`) |
+| MODEXP 2,048 bits with PRIME | no target | 1,432,395 (1,432,361) | `make test-top-long-int-ci` (`const_modexp_2048_prime`) |
 | MODEXP 4,096 bits, 4,096-bit exponent | no target | 10,702,419 (10,702,385) | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
 | Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | with PRIME at 2,048 bits: one record count and one port count over 200 jobs on this tree's RTL (1,432,361 and 1,432,395), in 8 processes of 25 jobs. Without PRIME: the 200-job run was still going at the hand-over; the best figure is one count over 16 jobs (1,388,993 at the ports) on the RTL before this tree, whose long stores were a few cycles longer | `make test-const-long-int` (200 jobs, with PRIME), `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4` (16 jobs), `make test-top-long-int-ci` (2 jobs) |
