@@ -286,7 +286,10 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | Synthesis of the long-integer units at 384 MHz | met | on this tree's RTL: `lzp_bn` 40,310 cells (7,996 registers) with 22 ps to spare, 47,809 cells before its span lookups were rebuilt; `lzp_gfpmul` with its long mode split into modules 222,728 cells (35,858 registers) with 20 ps, 218,640 cells and 61 ps before the split; `lzp_dma` 38,284 cells (6,282 registers) with 32 ps. Unchanged in their logic: `lzp_seq` 27,071 cells with 3 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes on the RTL of commit 3a70de1, before this tree's changes of the unit: 63,587 cells, setup slack 202.7 ps (WC) and 796.0 ps (BC), hold slack 42.5 ps and 7.5 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
 
-The six cases that CI leaves out (`LONG_INT_SLOW`) passed on this RTL, each
+The RSA-2048 public and 4,096-bit rows were measured on the RTL before this
+tree. Its long store now checks its tags in one lookup, which shortens a job
+by up to about 17 cycles, as the 2,048-bit MODEXP rows show (6 cycles).
+The six cases that CI leaves out (`LONG_INT_SLOW`) passed on the RTL before this tree, each
 run alone with `+verbose` by the binary of `make test-top-long-int-full`.
 That target was not run as one call.
 
