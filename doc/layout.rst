@@ -285,8 +285,9 @@ A third attempt, with the 30 ps margin, ran on the RTL of commit 535b52f,
 which holds ``lzp_bn`` after its review fixes, the split long mode and the
 span lookup of ``lzp_dma``. It differs from the RTL of this tree only in
 assertion code of ``lzp_rf`` and ``lzp_rand``, which synthesis does not read.
-It routed and met setup and hold at both corners. Its figures are given in
-the table below, as the flow's sign-off report gives them. The machine ran
+It routed, met setup and hold at both corners, and its routed netlist was
+proved equal to the RTL, so the whole block passes. Its figures are given in
+the table below, as ``make pnr-report-top`` printed them. The machine ran
 a full CI and other simulations beside it, so the time is longer than on an
 idle machine.
 
@@ -305,14 +306,13 @@ Router DRC violations           0
 Unrouted nets                   0
 Merged GDS                      ``6_final.gds``, 1,244 MiB, the three macro
                                 types empty as allowed
-Equivalence                     not finished when this tree was handed
-                                over (section Limits)
+Equivalence                     pass x, exit code 0 in 1,762 s, report kept
+                                as ``build/pnr/top/eq/report.json`` and read
+                                by ``make pnr-report-top``
 Layout time                     63.4 minutes with ``PNR_CORES=4``
 ==============================  ===========================================
 
-The third attempt meets every timing and routing figure of the sign-off
-rule. The block passes only once its routed netlist is proved equal to the
-RTL, which this run had not shown when it was recorded.
+The third attempt meets every figure of the sign-off rule.
 
 Equivalence
 ===========
@@ -369,11 +369,9 @@ Limits
 
 The following checks were not run or hold only in part:
 
-* The equivalence proof of the routed netlist of the third whole-block
-  attempt (RTL 535b52f) had not finished when this tree was handed over, so
-  the whole block is not shown to pass. The proof of the second attempt
-  (RTL 8479626) is taken from the run's printed result, because the run's
-  folder was not kept.
+* The proof of the second whole-block attempt (RTL 8479626) is taken from
+  the run's printed result, because the run's folder was not kept. The
+  third attempt's proof is kept with its run.
 * The units changed in this tree since their layout (bn, dma, the split
   long mode of gfpmul) have not been laid out alone on it. The whole block
   holds them.

@@ -242,7 +242,7 @@ with a memory latency of 10 cycles.
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
 | Clock, whole design, ASAP7 slow corner | 384 MHz | met with 94 ps to spare (synthesis estimate, 663,261 cells, 91,636 of them registers), run on the RTL of commit 3a70de1, before this tree's changes of `lzp_bn` and `lzp_dma` and the split of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | third attempt on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), 63.4 minutes with `PNR_CORES=4` on a shared machine. The equivalence proof of its routed netlist had not finished at the hand-over, so the block is not shown to pass. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top` |
+| Layout, whole block at both corners | the same | passes, third attempt, on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), routed netlist equal to its RTL (pass x, 1,762 s), layout 63.4 minutes with `PNR_CORES=4` on a shared machine. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
@@ -333,7 +333,6 @@ listed failure does not fail CI. One case is listed there now
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
 | The context rules of the long port are checked by assertions only | using context 1 while context 0 is longer than 32 words, or lengthening context 0 beyond 32 words while context 1 has a product in flight, gives wrong results without an error |
-| The whole-block layout is not shown to pass | its third attempt (`make pnr-top`, RTL 535b52f) meets setup and hold at both corners with every net routed and no router DRC violation, but the equivalence proof of its routed netlist had not finished when this tree was handed over |
 | Layout checks stop at the router's own DRC | no KLayout DRC, LVS, IR-drop analysis or routed-netlist simulation; the merged GDS of the whole block holds no layout of the RAM macros, for which the platform has none; equivalence proofs leave registers free and take the reference's unknown values as don't-care |
 | The `p < 2^576` load check cannot fail | each value of the parameter block is 72 bytes |
 | A long-store word whose tag is set after the span lookup is sent as zero bytes and the job ends OK | the store checks the tags of its whole area in one lookup before AW and refuses a tagged area with FAULT; a tag set between the lookup and the word's read can come only from a write into the area during the store, which no program makes, and the job then completes with zeros in place of that word instead of FAULT (`make test-dma`, `long_tag_after_lookup`) |
