@@ -281,7 +281,7 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 2,048 bits with PRIME | no target | 1,432,395 (1,432,361) | `make test-top-long-int-ci` (`const_modexp_2048_prime`) |
 | MODEXP 4,096 bits, 4,096-bit exponent | no target | 10,702,419 (10,702,385) | `make test-top-long-int-full` (`modexp_4096_exp_full`) |
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
-| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | with PRIME at 2,048 bits: one record count and one port count over 200 jobs on this tree's RTL (1,432,361 and 1,432,395), in 8 processes of 25 jobs. Without PRIME: the 200-job run was still going at the hand-over; the best figure is one count over 16 jobs (1,388,993 at the ports) on the RTL before this tree, whose long stores were a few cycles longer | `make test-const-long-int` (200 jobs, with PRIME), `make test-const-long-int CONST_JOBS=16 CONST_SLICES=4` (16 jobs), `make test-top-long-int-ci` (2 jobs) |
+| Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | met at 2,048 bits: one record count and one port count over 200 jobs in each PRIME setting on this tree's RTL, 1,388,953 and 1,388,987 without PRIME and 1,432,361 and 1,432,395 with it, each pair in 8 processes of 25 jobs. Other lengths run 2 jobs or, at 4,096 bits, the jobs of their cases | `make test-const-long-int CONST_SLICES=8` (200 jobs), `make test-top-long-int-ci` (2 jobs) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
 | Synthesis of the long-integer units at 384 MHz | met | on this tree's RTL: `lzp_bn` 40,310 cells (7,996 registers) with 22 ps to spare, 47,809 cells before its span lookups were rebuilt; `lzp_gfpmul` with its long mode split into modules 222,728 cells (35,858 registers) with 20 ps, 218,640 cells and 61 ps before the split; `lzp_dma` 38,284 cells (6,282 registers) with 32 ps. Unchanged in their logic: `lzp_seq` 27,071 cells with 3 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
 | Layout of `lzp_bn` at both corners | as for every unit | passes on the RTL of commit 3a70de1, before this tree's changes of the unit: 63,587 cells, setup slack 202.7 ps (WC) and 796.0 ps (BC), hold slack 42.5 ps and 7.5 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
@@ -305,7 +305,6 @@ listed failure does not fail CI. One case is listed there now
 |---|---|
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
-| The equal-count rule for MODEXP at 2,048 bits without PRIME has run over 16 jobs, not over 200 | the simulation of a long job is now about 8 times faster (6,139 to 49,293 cycles per CPU second, `make top-speed`), and `make test-const-long-int` with 8 processes finished the 200 jobs with PRIME (one count) on this tree's RTL; the pair without PRIME, which that target runs second, was still running at the hand-over. CI runs both pairs at 2 jobs |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
 | `lzp_bn` departs from Lanzhou-PKA Architecture, section Long-Integer Path, in four points | product operand reads are granted ahead of product result writes, because the long-mode port has no stall on a fetch, and results wait in a 4-entry buffer. LCSUB and LDBL read m from bnmem as their second operand, because the multiplier's modulus buffer has no read port, so they make 4n reads. Their compare pass runs from the bottom word. A product goes to the multiplier only while no product there has its result in a bank that the other reads operands from, and a plain product runs alone, which allows less overlap than the multiplier could take; the programs issue products to an idle unit only, so no count changes |
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
