@@ -240,7 +240,7 @@ with a memory latency of 10 cycles.
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const-ci` (CI: the five sect163k1 pairs at 200, secp128r2 and X25519 at 2), `make test-const` (every pair, sect163k1 at 200 and the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 94 ps to spare (synthesis estimate, 663,261 cells, 91,636 of them registers), run on the RTL of commit 3a70de1, before this tree's changes of `lzp_bn` and `lzp_dma` and the split of the long mode, whose units were synthesized again alone (table of the long-integer path below). Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make synth` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 17 ps to spare (synthesis estimate, 667,225 cells, 91,716 of them registers) on the RTL of commit 535b52f, this tree's RTL but assertion code, by the synthesis step of `make pnr-top`; `make synth` on the RTL of commit 3a70de1, before this tree's unit changes, gave 663,261 cells with 94 ps. Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make pnr-top`, `make synth` |
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | passes, third attempt, on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), routed netlist equal to its RTL (pass x, 1,762 s), layout 63.4 minutes with `PNR_CORES=4` on a shared machine. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
