@@ -35,11 +35,13 @@ test: $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
 # CI runs each case at most once. The coverage build is built with
 # assertions and fails on a failing case, so the unit tests (but
-# test-seq-long), the default top-level cases and the shorter long-integer
-# cases run only there. The simulator runs the CI share of the other
-# top-level lists, the sequencer's long fields and the planted bugs of the
-# units changed since the last full run of the table.
-CI_SIM   := test-top-long-ci test-seq-long test-top-long-int-ci test-const-ci $(MODEL_TESTS)
+# test-seq-long and test-seq-rtl), the default top-level cases (but the
+# random stress) and the shorter long-integer cases run only there. The
+# simulator runs the random stress, the CI share of the other top-level
+# lists, the sequencer's cases on the RTL datapath and its long fields, and
+# the planted bugs of the units changed since the last full run of the table.
+CI_SIM   := test-top-stress-ci test-top-long-ci test-seq-rtl test-seq-long test-top-long-int-ci \
+            test-const-ci $(MODEL_TESTS)
 
 # Every check of CI runs under one job server, which the run scripts also
 # draw their cases from. Make starts prerequisites in the order given, so the
@@ -47,7 +49,8 @@ CI_SIM   := test-top-long-ci test-seq-long test-top-long-int-ci test-const-ci $(
 # cases there take about three times their simulator time), the long-integer
 # cases with their constant-count pairs, the long top-level cases, the
 # sequencer's long fields and the planted bugs.
-CI_FIRST := coverage test-top-long-int-ci test-top-long-ci test-seq-long mutants-ci test-const-ci
+CI_FIRST := coverage test-top-long-int-ci test-top-long-ci test-seq-rtl test-top-stress-ci \
+            test-seq-long mutants-ci test-const-ci
 
 ci: $(CI_FIRST) lint elab formal-ci mutants-ci coverage $(CI_SIM)
 

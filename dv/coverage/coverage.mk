@@ -6,13 +6,18 @@ COV_MK         := $(lastword $(MAKEFILE_LIST))
 COV_BUILD      := $(BUILD)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_HOOK       := $(abspath dv/coverage/cov_hook.cpp)
-COV_LONGEST    := test-top-long-int test-seq-rtl test-top test-seq
+COV_LONGEST    := test-top-long-int test-top test-seq
 # The long and constant-count top-level cases share the top-level build and add
 # no lines of their own, and neither does the long sequencer run, so they are
 # left out to avoid two builds of one binary at once and to save time. The
+# sequencer's cases on the RTL datapath took a third of the CPU time of CI
+# with coverage, and the three short random stress cases a tenth, and in the
+# run of 2026-12-22 neither reached a line or cover point that no other run
+# reached, so CI runs both under the simulator instead. The
 # long-integer cases of CI run in the top-level build without their
 # constant-count pairs (LONG_INT_PAIRS=0 below).
-COV_ALL         = $(filter-out test-top-long test-const,$(TOP_TESTS)) $(filter-out test-seq-long,$(UNIT_TESTS))
+COV_ALL         = $(filter-out test-top-long test-const,$(TOP_TESTS)) \
+                  $(filter-out test-seq-long test-seq-rtl,$(UNIT_TESTS))
 COV_TOP        := test-top test-top-long-int
 # The longer long-integer cases run about three times slower with coverage,
 # so the coverage runs leave them out and count only the others. CI runs
@@ -49,9 +54,9 @@ COV_SIM        := verilator --coverage-line --coverage-user $(COV_HOOK) -MAKEFLA
 coverage:
 	rm -rf $(COV_BUILD)
 	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' \
-	  LONG_INT_SLOW='$(LONG_INT_SLOW)' coverage-builds
+	  LONG_INT_SLOW='$(LONG_INT_SLOW)' TOP_STRESS_CI='$(TOP_STRESS_CI)' coverage-builds
 	@$(MAKE) --no-print-directory -f $(COV_MK) BUILD=$(BUILD) COV_RUN_NAMES='$(COV_NAMES)' \
-	  LONG_INT_SLOW='$(LONG_INT_SLOW)' coverage-runs
+	  LONG_INT_SLOW='$(LONG_INT_SLOW)' TOP_STRESS_CI='$(TOP_STRESS_CI)' coverage-runs
 	python3 dv/coverage/report.py --build $(COV_BUILD) --exclusions $(COV_EXCLUSIONS) \
 	  --rtl $(RTL_F) $(COV_NAMES)
 
@@ -66,7 +71,8 @@ COV_RUNS   := $(addprefix coverage-,$(COV_RUN_NAMES))
 COV_PARTS  := $(foreach name,$(COV_RUN_NAMES),$(if $(findstring .,$(name)),$(name)))
 COV_DIRS   := $(addprefix $(COV_BUILD)/,data logs top $(notdir $(wildcard dv/unit/*)))
 COV_MAKE    = $(MAKE) --no-print-directory SIMULATOR=verilator BUILD=$(COV_BUILD) SIM='$(COV_SIM)' \
-              TOP_FAULT_SEPARATE=0 LONG_INT_PAIRS=0 LONG_INT_SLOW='$(LONG_INT_SLOW) $(COV_LONG_INT_SKIP)'
+              TOP_FAULT_SEPARATE=0 LONG_INT_PAIRS=0 LONG_INT_SLOW='$(LONG_INT_SLOW) $(COV_LONG_INT_SKIP)' \
+              TOP_DEFAULT_SKIP='$(TOP_STRESS_CI)'
 
 # The builds that several runs wait for (each test with parts, and the
 # top-level testbench of COV_TOP) are made first, in a make call of their own.

@@ -50,9 +50,22 @@ endif
 # as a prerequisite, make would first start every later target of its call.
 TOP_LOCKED_BUILD = mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD)/build.lock $(MAKE) --no-print-directory top-build
 
+# TOP_DEFAULT_SKIP names default cases that a run leaves out (the coverage
+# run leaves out the random stress, which test-top-stress-ci runs in CI).
+TOP_DEFAULT_SKIP ?=
+TOP_STRESS_CI    := stress_short_1 stress_short_2 stress_short_3
+
 test-top:
 	+@$(TOP_LOCKED_BUILD)
-	@TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) default $(TOP_KNOWN) $(TOP_OBJ) $(TOP_FAULT_BIN)
+	@TOP_SKIP="$(TOP_DEFAULT_SKIP)" TOP_JOBS=$(TOP_JOBS) \
+	  bash $(TOP_DIR)/run_top.sh $(TOP_BIN) default $(TOP_KNOWN) $(TOP_OBJ) $(TOP_FAULT_BIN)
+
+.PHONY: test-top-stress-ci
+
+test-top-stress-ci:
+	+@$(TOP_LOCKED_BUILD)
+	@TOP_ONLY="$(TOP_STRESS_CI)" TOP_JOBS=$(TOP_JOBS) \
+	  bash $(TOP_DIR)/run_top.sh $(TOP_BIN) default $(TOP_KNOWN) $(TOP_OBJ) $(TOP_FAULT_BIN)
 
 test-top-long:
 	+@$(TOP_LOCKED_BUILD)
