@@ -136,8 +136,9 @@ make -k -j$(nproc) -Otarget ci
 ```
 
 `make ci` runs `lint`, `elab`, `formal-ci`, `mutants-ci`, `coverage` and the
-CI share of the simulator's tests (`test-top-long-ci`, `test-seq-long`,
-`test-top-long-int-ci`, `test-const-ci` and `test-coz-ladder`) from the table
+CI share of the simulator's tests (`test-top-stress-ci`, `test-top-long-ci`,
+`test-seq-rtl`, `test-seq-long`, `test-top-long-int-ci`, `test-const-ci` and
+`test-coz-ladder`) from the table
 below in one make call, so that all of them share the job slots of make's
 job server, one for each core. `-Otarget` prints each target's output in one
 piece when it ends. The top-level and constant-count cases, the coverage
@@ -149,14 +150,22 @@ everything it ran, followed by the sum of every test's closing line as
 
 CI runs each case at most once. The coverage build is built with
 assertions, and a failing case fails `make coverage`, so the unit tests (but
-`test-seq-long`), the default top-level cases and the shorter long-integer
-cases run only there, under Verilator. In a `make ci` of the earlier CI on a
-shared 8-core machine, their second run under the simulator took 61 of its
-463 CPU-minutes, and `make coverage` took 174. The simulator is still
-exercised by every CI run. It runs the long top-level cases, the sequencer's
-P-384 and P-521 cases, the longer long-integer cases, the constant-count
-pairs and the test of every planted bug that runs. The unit tests and the
-default cases run under the simulator at each release.
+`test-seq-long` and `test-seq-rtl`), the default top-level cases (but the
+three short random stress cases) and the shorter long-integer cases run only
+there, under Verilator. The simulator runs the rest: the short stress cases
+(`test-top-stress-ci`), the sequencer's cases on the RTL datapath
+(`test-seq-rtl`), the long top-level cases, the sequencer's P-384 and P-521
+cases, the longer long-integer cases, the constant-count pairs and the test
+of every planted bug that runs. The unit tests and the default cases run
+under the simulator at each release.
+
+A `make ci` run with every recipe line timed (on an idle machine, before
+the split above) took 222 CPU-minutes. The coverage runs of `test-seq-rtl`
+took 54 of them and the three short stress cases about 19, and in that run
+neither reached a line, branch or cover point that no other coverage run
+reached (the report over the other runs gave the same 97.9 % and 98.5 %,
+and each stress case's counter file had no point of its own), so both moved
+to the simulator.
 
 The planted-bug rows of CI are those of the units whose RTL has changed
 since the last full run of the table, recorded in
@@ -196,7 +205,8 @@ The make targets are listed in the table below.
 | `make mutants` | every row of the planted-bug table in `dv/mutants/mutants.tsv` against the units' tests, each row in its own copy of the tree and stopped at its first failing check, and the verdicts once the proof of `dv/mutants/proved.tsv` has run (outside CI) |
 | `make mutants-ci` | the rows of `make mutants` of the units in `dv/mutants/enabled.txt` whose RTL has changed since the record in `dv/mutants/baseline.txt`, with the proof only for a row that runs, and every other row reported as not run (in CI). `make mutants-list` prints the rows it would run |
 | `make mutants-record` | `dv/mutants/baseline.txt` from the last `make mutants`, which must have run every row and passed (outside CI) |
-| `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases under Verilator, and the testbench's cover points |
+| `make coverage` | line and branch coverage of the RTL over every unit test but `test-seq-long` and `test-seq-rtl`, the default top-level cases but the three short stress cases, and the shorter long-integer cases under Verilator, and the testbench's cover points |
+| `make test-top-stress-ci` | the three short random stress cases (`stress_short_1` to `stress_short_3`) under the simulator (in CI) |
 | `make release-checks` | what the first table holds, in one call: every unit test, `test-top`, `test-top-long`, `test-top-long-int-full` without its pairs, `test-const-full`, `test-const-long-int` and `mutants` (outside CI) |
 | `make test-const-full` | every curve and secret-scalar program at 200 jobs (outside CI) |
 | `make test-top-long-int-full` | every long-integer case, the six of `LONG_INT_SLOW` in `dv/top/top.mk` included (MODEXP_PUB at 3,072 and 4,096 bits, MODEXP at 2,048, 3,072 and 4,096 bits), and the two MODEXP pairs at 2 jobs (outside CI) |
@@ -244,7 +254,7 @@ with a memory latency of 10 cycles.
 | Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
 | Layout, whole block at both corners | the same | passes, third attempt, on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), routed netlist equal to its RTL (pass x, 1,762 s), layout 63.4 minutes with `PNR_CORES=4` on a shared machine. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
-| RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long`, the default top-level cases and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
+| RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and `test-seq-rtl`, the default top-level cases but the three short stress cases, and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
 | Planted bugs | every row killed, at most 2 waived | 39 rows in one full `.ci/run`: 37 killed, M21 proved equivalent (`dv/mutants/proved.tsv`), M30 waived (`dv/mutants/waivers.tsv`). The five rows of the host unit (M05, M06, M12, M14 and M18) were killed in that run by a `test-host` that failed without them too (see the coverage row), and were run again after its correction: all five killed, M18 by the reset value of COAL_CNT in `reset_values` | `make mutants-ci` of the release CI (the full table, before CI ran only the rows of changed units), `make mutants-ci MUTANT_ONLY="M05 M06 M12 M14 M18"` |
@@ -310,7 +320,7 @@ listed failure does not fail CI. One case is listed there now
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
-| `.ci/run` is not yet shown within 150 CPU-minutes | the final run of this tree in a clean clone with an empty HOME passed (1,394,349 checks, 0 failed) in 42 min 40 s wall and 218.8 CPU-minutes, with a whole-block layout on 4 threads and an equal-count run beside it (load average 15 to 22 on 8 cores). The previous CI took 463 CPU-minutes under a similar load, against about 210 on an idle machine, so the new CI is estimated at about 100 CPU-minutes there; that was not measured. `.ci/run` prints both times before its closing line |
+| `.ci/run` misses its budget of 150 CPU-minutes, by 2.6 | on an idle 8-core machine, the run of the previous tree took 32 min 32 s wall and 222.2 CPU-minutes (the estimate of about 100 was wrong: CPU time hardly moves with load). After the second cut (section 3) the final run of this tree in a clean clone with an empty HOME passed (1,394,354 checks, 0 failed) in 22 min 49 s wall and 152.6 CPU-minutes, with one simulator build beside it for part of the run. What remains is mostly the default top-level cases in the coverage build (about 50 CPU-minutes in the timed run, without the stress cases), the planted-bug rows and the coverage builds themselves; running the default list under the simulator and only a chosen share with coverage would need per-case coverage files, which the harness does not write yet. `.ci/run` prints both times before its closing line |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
 | The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
