@@ -74,6 +74,7 @@ module lzp_dma
   localparam int unsigned OrderDepth = Cfg.MaxReadsInFlight;
   localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
   localparam int unsigned PostedWidth = $clog2(OrderDepth + 1);
+  localparam int unsigned XferLenWidth = $bits(lzp_xfer_len_t);
 
   typedef enum logic [2:0] {
     KindLoad      = 3'd0,
@@ -150,14 +151,24 @@ module lzp_dma
     endcase
   end
 
-  // Long lengths come from the descriptor in bits. Lengths above 512 bytes
-  // are cut to 512, and a zero length is taken as one byte.
+  // Long lengths come from the descriptor in bits, or from the sequencer in
+  // bytes with an offset from the pointer. Lengths above 512 bytes are cut
+  // to 512, and a zero length is taken as one byte.
+  lzp_xfer_len_t        req_xfer;
+  logic                 req_seq_len;
+  logic          [11:0] long_offset;
+  logic                 long_big;
+
+  assign req_xfer    = lzp_xfer_len_t'(req_i.b[XferLenWidth-1:0]);
+  assign req_seq_len = req_i.imm[DmLongSeqLenLsb];
+  assign long_offset = req_seq_len ? req_xfer.offset : '0;
+
   always_comb begin
     logic [15:0] bits;
     logic [13:0] bytes;
     bits = req_i.imm[DmLongExpLen] ? job_i.desc.reserved[DescExpBitsLsb+:16] :
                                      job_i.desc.reserved[DescModBitsLsb+:16];
-    bytes = 14'((17'(bits) + 17'd7) >> 3);
+    bytes = req_seq_len ? 14'(req_xfer.bytes) : 14'((17'(bits) + 17'd7) >> 3);
     if (bytes > 14'(LongBytes)) begin
       long_len = dma_len_t'(LongBytes);
     end else if (bytes == '0) begin
@@ -167,22 +178,32 @@ module lzp_dma
     end
   end
 
+  // A key image is little-endian whatever the descriptor's byte order.
+  always_comb begin
+    long_big = req_long_store ? job_i.desc.flags[FlagOutBig] : job_i.desc.flags[FlagInBig];
+    if (req_seq_len && req_xfer.le) begin
+      long_big = 1'b0;
+    end
+  end
+
   // only the operand sizes of the curve and the a operand are used
   logic unused_inputs;
-  assign unused_inputs = ^{curve_i, req_i.b, req_i.ctx, req_i.acc, req_i.csel, req_i.swap,
-                           req_i.b_secret, req_i.imm[ImmWidth-1:DmLongExpLen+1]};
+  assign unused_inputs = ^{curve_i, req_i.b[OperandWidth-1:XferLenWidth], req_i.ctx, req_i.acc,
+                           req_i.csel, req_i.swap, req_i.b_secret};
+
+  // one adder for the element offset and the offset of a long part
+  dma_addr_t req_addr;
+
+  assign req_addr = req_base + (req_long ? dma_addr_t'(long_offset) : dma_addr_t'(req_offset));
 
   always_comb begin
     if (req_long) begin
-      req_cmd = shape(
-        req_base,
-        long_len,
-        req_long_store ? job_i.desc.flags[FlagOutBig] : job_i.desc.flags[FlagInBig]
-      );
-      req_cmd.bn = 1'b1;
+      req_cmd        = shape(req_addr, long_len, long_big);
+      req_cmd.bn     = 1'b1;
+      req_cmd.key    = req_i.imm[DmLongKeyLsb] && !req_long_store;
       req_cmd.region = req_i.imm[DmLongRegionLsb+:BnRegionWidth];
     end else begin
-      req_cmd = shape(req_base + dma_addr_t'(req_offset), req_len, req_big);
+      req_cmd = shape(req_addr, req_len, req_big);
     end
   end
 
@@ -508,6 +529,9 @@ module lzp_dma
   posted_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_fire && order_head.kind == KindStore |-> posted_q != '0);
+  seq_len_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_long && req_seq_len |-> req_xfer.bytes inside {[1 : LongBytes]});
   no_store_while_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_refused |-> !accept_store);
 `endif

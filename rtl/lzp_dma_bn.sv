@@ -96,6 +96,7 @@ module lzp_dma_bn
   logic                                       out_valid_q;
   bn_addr_t                                   out_addr_q;
   bn_word_t                                   out_word_q;
+  logic                                       out_key_q;
   logic                                       out_fire;
 
   assign load_frame = frame(load_i.addr[OffsetWidth-1:0], load_i.len, load_i.big);
@@ -145,6 +146,7 @@ module lzp_dma_bn
     if (absorb && emit) begin
       out_addr_q <= word_addr(load_i.region, load_i.big, emit_index, load_frame.top);
       out_word_q <= load_i.big ? reverse_word(emit_word) : emit_word;
+      out_key_q  <= load_i.key;
     end
   end
 
@@ -336,18 +338,21 @@ module lzp_dma_bn
   assign bn_valid_o      = out_valid_q || ask;
   assign bn_req_o.write  = out_valid_q;
   assign bn_req_o.addr   = out_valid_q ? out_addr_q : ask_addr;
-  assign bn_req_o.secret = 1'b0;
+  assign bn_req_o.secret = out_valid_q && out_key_q;
   assign bn_req_o.data   = out_word_q;
 
   // the write engine takes the shape of the store, the total is for loads
   logic unused_fields;
-  assign unused_fields = ^{store_frame.total, load_i.split, load_i.first_beats, load_i.bn};
+  assign unused_fields = ^{store_frame.total, load_i.split, load_i.first_beats, load_i.bn, store_q.key};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_key_only_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bn_valid_o && bn_req_o.secret |-> bn_req_o.write);
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take_i |-> load_valid_i);
   a_store_idle :

@@ -42,7 +42,8 @@ package lzp_dma_pkg;
   typedef logic [WordIndexWidth-1:0] dma_word_t;
 
   // One operand transfer, split in at most two bursts at a 4 KiB boundary.
-  // A long transfer (bn) moves whole words of a bnmem region.
+  // A long transfer (bn) moves whole words of a bnmem region, and a long
+  // load of key data (key) tags every word it writes.
   typedef struct packed {
     dma_addr_t  addr;
     dma_len_t   len;
@@ -51,6 +52,7 @@ package lzp_dma_pkg;
     dma_beats_t first_beats;
     logic       split;
     logic       bn;
+    logic       key;
     bn_region_t region;
   } dma_cmd_t;
 
@@ -103,6 +105,7 @@ package lzp_dma_pkg;
     cmd.split = 9'(cmd.beats) > page_beats;
     cmd.first_beats = cmd.split ? dma_beats_t'(page_beats) : cmd.beats;
     cmd.bn = 1'b0;
+    cmd.key = 1'b0;
     cmd.region = '0;
     return cmd;
   endfunction

@@ -289,8 +289,8 @@ module lzp_dma_read
   // fields each stage does not need
   logic unused_fields;
   assign unused_fields = ^{
-    issue_cmd.len, issue_cmd.big, issue_cmd.bn, issue_cmd.region, load_head.first_beats,
-    load_head.split, load_head.region
+    issue_cmd.len, issue_cmd.big, issue_cmd.bn, issue_cmd.key, issue_cmd.region,
+    load_head.first_beats, load_head.split, load_head.key, load_head.region
   };
 
   assign load_aligned = keep_bytes(

@@ -164,8 +164,8 @@ module lzp_dma_write
   // byte order was applied when the command was taken
   logic                         unused_fields;
   assign unused_fields = ^{
-    store_cmd_q.big, store_cmd_q.bn, store_cmd_q.region, job_cmd.len, job_cmd.big, job_cmd.bn,
-    job_cmd.region, job_cmd.addr[OffsetWidth-1:0]
+    store_cmd_q.big, store_cmd_q.bn, store_cmd_q.key, store_cmd_q.region, job_cmd.len, job_cmd.big,
+    job_cmd.bn, job_cmd.key, job_cmd.region, job_cmd.addr[OffsetWidth-1:0]
   };
 
   // A write starts only with room for all of its bursts, one or two. A

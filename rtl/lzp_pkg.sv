@@ -343,6 +343,7 @@ package lzp_pkg;
   localparam logic [UnitOpWidth-1:0] RN_BLIND = 5'd2;
   localparam logic [UnitOpWidth-1:0] RN_WORD = 5'd3;
   localparam logic [UnitOpWidth-1:0] RN_LWORD = 5'd4;
+  localparam logic [UnitOpWidth-1:0] RN_LBITS = 5'd5;
 
   // lzp_dma
   localparam logic [UnitOpWidth-1:0] DM_LOAD = 5'd0;
@@ -355,6 +356,15 @@ package lzp_pkg;
   localparam int unsigned DmLongPointerLsb = 0;
   localparam int unsigned DmLongRegionLsb = 3;
   localparam int unsigned DmLongExpLen = 9;
+  localparam int unsigned DmLongKeyLsb = 10;
+  localparam int unsigned DmLongSeqLenLsb = 11;
+
+  // length of a transfer set by the sequencer, in the low bits of the b operand
+  typedef struct packed {
+    logic        le;
+    logic [11:0] offset;
+    logic [9:0]  bytes;
+  } lzp_xfer_len_t;
 
   // RN_LWORD draws one entropy word into word 0 of the region in imm
   localparam int unsigned RnLongRegionLsb = 0;

@@ -50,6 +50,10 @@ module lzp_rand
   localparam int unsigned BlindSteps = WordWidth;
   localparam int unsigned StepWidth = $clog2(BlindSteps + 1);
   localparam int unsigned RegionShift = $clog2(Cfg.BnRegionWords);
+  localparam int unsigned MaxLongWords = 65;
+  localparam int unsigned LongCountWidth = $clog2(MaxLongWords + 1);
+  localparam int unsigned LanesPerWord = BnWordWidth / WordWidth;
+  localparam int unsigned LaneWidth = $clog2(LanesPerWord);
 
   typedef enum logic [2:0] {
     StIdle  = 3'd0,
@@ -67,19 +71,21 @@ module lzp_rand
     CheckRange   = 2'd2
   } check_e;
 
-  state_e                      state_q;
-  logic      [UnitOpWidth-1:0] op_q;
-  reg_addr_t                   dst_q;
-  logic                        sel_q;
+  state_e                         state_q;
+  logic      [   UnitOpWidth-1:0] op_q;
+  reg_addr_t                      dst_q;
+  logic                           sel_q;
 
   // ===========================================================================
   // Request decode
   // ===========================================================================
 
-  logic                        req_fire;
-  logic      [BitLenWidth-1:0] req_bits;
-  logic      [            5:0] req_count;
-  check_e                      req_check;
+  logic                           req_fire;
+  logic      [   BitLenWidth-1:0] req_bits;
+  logic      [               5:0] req_count;
+  check_e                         req_check;
+  logic                           req_long;
+  logic      [LongCountWidth-1:0] req_long_words;
 
   assign req_ready_o = (state_q == StIdle) && !rsp_valid_o;
   assign req_fire    = req_valid_i && req_ready_o;
@@ -108,6 +114,29 @@ module lzp_rand
       default: ;
     endcase
   end
+
+  // long draw state
+  logic                                           long_q;
+  logic                                           long_key_q;
+  bn_region_t                                     region_q;
+  logic       [LongCountWidth-1:0]                long_words_q;
+  logic       [LongCountWidth-1:0]                long_index_q;
+  logic       [  LanesPerWord-2:0][WordWidth-1:0] pack_q;
+  logic                                           out_valid_q;
+  logic                                           out_key_q;
+  bn_addr_t                                       out_addr_q;
+  bn_word_t                                       out_q;
+  logic                                           long_count_ok;
+  logic                                           long_last;
+  logic                                           group_end;
+  logic                                           group_fire;
+  logic       [     LaneWidth-1:0]                lane;
+  bn_word_t                                       group_word;
+
+  // RN_LWORD draws one word, RN_LBITS the count in the b operand
+  assign req_long = (req_i.op == RN_LWORD) || (req_i.op == RN_LBITS);
+  assign req_long_words = (req_i.op == RN_LBITS) ? LongCountWidth'(req_i.b[7:0]) :
+                                                   LongCountWidth'(1);
 
   // ===========================================================================
   // Candidate collection
@@ -139,9 +168,12 @@ module lzp_rand
   logic                     cancel;
 
   // A stop cancels a draw in the edge it arrives, so a word offered in that
-  // edge is left on the port.
+  // edge is left on the port. A long draw also waits while the word that
+  // would end its next 256-bit group finds the group before still unwritten.
+  logic                     long_hold;
+
   assign cancel      = stop_i && (state_q == StDraw);
-  assign ent_ready_o = (state_q == StDraw) && !stop_i;
+  assign ent_ready_o = (state_q == StDraw) && !stop_i && !long_hold;
   assign ent_fire    = ent_valid_i && ent_ready_o;
 
   assign top_mask    = (top_bits_q == '0) ? '1 : ((WordWidth'(1) << top_bits_q) - 1'b1);
@@ -203,7 +235,7 @@ module lzp_rand
       found_q   <= 1'b0;
       less_q    <= 1'b0;
       nonzero_q <= 1'b0;
-    end else if (ent_fire) begin
+    end else if (ent_fire && !long_q) begin
       if (word_last) begin
         word_q    <= '0;
         cand_q    <= cand_q + 1'b1;
@@ -226,7 +258,7 @@ module lzp_rand
       result_q <= '0;
     end else if (rsp_taken || cancel) begin
       result_q <= '0;
-    end else if (ent_fire && !found_q) begin
+    end else if (ent_fire && !found_q && !long_q) begin
       result_q[word_q*WordWidth+:WordWidth] <= word;
     end
   end
@@ -239,8 +271,7 @@ module lzp_rand
   logic        timeout_q;
 
   // a limit of 0 disables the timer
-  assign timeout = (state_q == StDraw) && !ent_fire && !stop_i && (timeout_i != '0)
-                 && (wait_q + 1'b1 >= timeout_i);
+  assign timeout = ent_ready_o && !ent_fire && (timeout_i != '0) && (wait_q + 1'b1 >= timeout_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,7 +280,7 @@ module lzp_rand
     end else begin
       if (req_fire || ent_fire || cancel) begin
         wait_q <= '0;
-      end else if (state_q == StDraw) begin
+      end else if (ent_ready_o) begin
         wait_q <= wait_q + 1'b1;
       end
       if (req_fire) begin
@@ -330,7 +361,7 @@ module lzp_rand
   logic error_q;
   logic scalar_valid_q;
 
-  assign draw_done = ent_fire && word_last && cand_last;
+  assign draw_done = ent_fire && (long_q ? long_last : (word_last && cand_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +380,7 @@ module lzp_rand
             dst_q   <= req_i.dst;
             sel_q   <= req_i.csel[0];
             error_q <= 1'b0;
-            if (empty_draw) begin
+            if (empty_draw || (req_long && !long_count_ok)) begin
               error_q <= 1'b1;
               state_q <= StReply;
             end else begin
@@ -364,13 +395,13 @@ module lzp_rand
           end else if (draw_done) begin
             error_q <= (op_q == RN_DRAW || op_q == RN_FIELD) && !(found_q || accept);
             case (op_q)
-              RN_BLIND: state_q <= StMul;
-              RN_LWORD: state_q <= StWrite;
-              default:  state_q <= StReply;
+              RN_BLIND:           state_q <= StMul;
+              RN_LWORD, RN_LBITS: state_q <= StWrite;
+              default:            state_q <= StReply;
             endcase
           end else if (timeout) begin
             error_q <= 1'b1;
-            state_q <= StReply;
+            state_q <= out_valid_q ? StWrite : StReply;
           end
         end
         StMul: begin
@@ -385,7 +416,7 @@ module lzp_rand
           end
         end
         StWrite: begin
-          if (bn_ready_i) begin
+          if (!out_valid_q || bn_ready_i) begin
             state_q <= StReply;
           end
         end
@@ -405,7 +436,7 @@ module lzp_rand
 
   logic writes_register;
 
-  assign writes_register = (op_q != RN_BLIND) && (op_q != RN_LWORD);
+  assign writes_register = (op_q != RN_BLIND) && !long_q;
 
   always_comb begin
     rsp_o                  = '0;
@@ -425,6 +456,104 @@ module lzp_rand
   assign cancel_o       = cancel;
 
   // ===========================================================================
+  // Long draws into bnmem
+  // ===========================================================================
+
+  // Words are gathered four to a 256-bit word of the area and written through
+  // one output register, so a group goes out while the next is drawn.
+  logic [7:0] req_count_field;
+
+  assign req_count_field = req_i.b[7:0];
+  assign long_count_ok   = (req_i.op != RN_LBITS) ||
+                           (req_count_field != '0 && req_count_field <= 8'(MaxLongWords));
+
+  assign lane = long_index_q[LaneWidth-1:0];
+  assign long_last = (long_index_q == long_words_q - 1'b1);
+  assign group_end = long_last || (lane == LaneWidth'(LanesPerWord - 1));
+  assign group_fire = ent_fire && long_q && group_end;
+  assign long_hold = long_q && group_end && out_valid_q;
+
+  // lanes at and above the new word's are still zero in the pack
+  always_comb begin
+    group_word = bn_word_t'(pack_q);
+    group_word[lane*WordWidth+:WordWidth] = ent_data_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_q       <= 1'b0;
+      long_key_q   <= 1'b0;
+      region_q     <= '0;
+      long_words_q <= '0;
+      long_index_q <= '0;
+      out_valid_q  <= 1'b0;
+      out_key_q    <= 1'b0;
+      out_addr_q   <= '0;
+    end else begin
+      if (req_fire) begin
+        long_q       <= req_long;
+        long_key_q   <= (req_i.op == RN_LBITS);
+        region_q     <= req_i.imm[RnLongRegionLsb+:BnRegionWidth];
+        long_words_q <= req_long_words;
+        long_index_q <= '0;
+      end else if (cancel) begin
+        long_index_q <= '0;
+      end else if (ent_fire && long_q) begin
+        long_index_q <= long_index_q + 1'b1;
+      end
+
+      // A stop drops a group still waiting for bnmem, so that no word of a
+      // stopped draw lands after the job's scrub has passed it.
+      if (cancel) begin
+        out_valid_q <= 1'b0;
+      end else if (group_fire) begin
+        out_valid_q <= 1'b1;
+        out_key_q <= long_key_q;
+        out_addr_q  <= (bn_addr_t'(region_q) << RegionShift) +
+                       bn_addr_t'(long_index_q[LongCountWidth-1:LaneWidth]);
+      end else if (bn_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // entropy words are cleared once written or dropped
+  always_ff @(posedge clk_i) begin
+    if (req_fire || cancel) begin
+      pack_q <= '0;
+    end else if (ent_fire && long_q) begin
+      if (group_end) begin
+        pack_q <= '0;
+      end else begin
+        pack_q[lane] <= ent_data_i;
+      end
+    end
+    if (cancel) begin
+      out_q <= '0;
+    end else if (group_fire) begin
+      out_q <= group_word;
+    end else if (out_valid_q && bn_ready_i) begin
+      out_q <= '0;
+    end
+  end
+
+  // The RN_LWORD word is written untagged. The first stage has no source of
+  // tags, and a tagged r would tag the blinded exponent and so every result
+  // of MODEXP with PRIME, whose store would then be refused with FAULT. The
+  // words of RN_LBITS become key material and are tagged.
+  always_comb begin
+    bn_req_o = '0;
+    if (out_valid_q) begin
+      bn_req_o.write  = 1'b1;
+      bn_req_o.addr   = out_addr_q;
+      bn_req_o.secret = out_key_q;
+      bn_req_o.data   = out_q;
+    end
+  end
+
+  assign bn_valid_o = out_valid_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -436,7 +565,7 @@ module lzp_rand
   ));
   a_req_op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> req_i.op inside {RN_DRAW, RN_FIELD, RN_BLIND, RN_WORD, RN_LWORD});
+    req_valid_i |-> req_i.op inside {RN_DRAW, RN_FIELD, RN_BLIND, RN_WORD, RN_LWORD, RN_LBITS});
   a_ent_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ent_valid_i && !ent_ready_o |=> ent_valid_i && $stable(
@@ -489,13 +618,22 @@ module lzp_rand
                  && wait_q == '0);
   a_bn_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bn_valid_o && !bn_ready_i |=> bn_valid_o && $stable(
+    bn_valid_o && !bn_ready_i && !cancel_o |=> bn_valid_o && $stable(
       bn_req_o
   ));
-  a_bn_only_blinding_word :
+  a_bn_only_long_draws :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bn_valid_o |-> op_q == RN_LWORD && bn_req_o.write && !bn_req_o.secret
-                   && bn_req_o.addr[RegionShift-1:0] == '0);
+    bn_valid_o |-> long_q && bn_req_o.write && bn_req_o.secret == (op_q == RN_LBITS));
+  a_blinding_word_at_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bn_valid_o && op_q == RN_LWORD |-> bn_req_o.addr[RegionShift-1:0] == '0);
+  a_cancel_drops_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cancel_o |=> !bn_valid_o && long_index_q == '0 && pack_q == '0 && out_q == '0);
+  a_reply_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !out_valid_q);
+  a_group_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_fire |-> !out_valid_q || bn_ready_i);
   a_timeout_only_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       timeout_o
@@ -503,33 +641,5 @@ module lzp_rand
       state_q == StDraw
   ));
 `endif
-
-  // ===========================================================================
-  // Blinding word of the long path
-  // ===========================================================================
-
-  bn_region_t region_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_q <= '0;
-    end else if (req_fire) begin
-      region_q <= req_i.imm[RnLongRegionLsb+:BnRegionWidth];
-    end
-  end
-
-  // The word is written untagged. The first stage has no source of tags, and
-  // a tagged r would tag the blinded exponent and so every result of MODEXP
-  // with PRIME, whose store would then be refused with FAULT.
-  always_comb begin
-    bn_req_o = '0;
-    if (state_q == StWrite) begin
-      bn_req_o.write = 1'b1;
-      bn_req_o.addr  = bn_addr_t'(region_q) << RegionShift;
-      bn_req_o.data  = bn_word_t'(result_q[WordWidth-1:0]);
-    end
-  end
-
-  assign bn_valid_o = (state_q == StWrite);
 
 endmodule

@@ -85,6 +85,7 @@ module lzp_dma_tb
   input  logic [ImmWidth-1:0]     req_imm_i,
   input  logic                    req_a_secret_i,
   input  logic [OperandWidth-1:0] req_a_i,
+  input  logic [31:0]             req_b_i,
   output logic                    rsp_valid_o,
   input  logic                    rsp_ready_i,
   output logic [RegAddrWidth-1:0] rsp_dst_o,
@@ -204,6 +205,7 @@ module lzp_dma_tb
     req.imm            = req_imm_i;
     req.a_secret       = req_a_secret_i;
     req.a              = req_a_i;
+    req.b              = OperandWidth'(req_b_i);
   end
 
   assign rsp_dst_o    = rsp.dst;

@@ -47,6 +47,13 @@ struct JobRequest {
   bool exp_len = false;
   unsigned mod_bits = 0;
   unsigned exp_bits = 0;
+  // long transfer lengths set by the sequencer, and tagged key loads
+  bool seq_len = false;
+  unsigned xfer_bytes = 0;
+  unsigned xfer_offset = 0;
+  bool le = false;
+  bool key = false;
+  bool other_flag = false;  // the byte-order flag of the other direction
 };
 
 static bool is_long(const JobRequest &r) { return r.op == OpLongLoad || r.op == OpLongStore; }
@@ -61,6 +68,7 @@ typedef std::array<uint8_t, 32> Word;
 struct BnWrite {
   unsigned addr;
   Word data;
+  bool secret;
 };
 
 // The port grants at random, and a read answers in the cycle after its grant
@@ -206,6 +214,8 @@ class Bench {
   bool idle_watch = false;
   unsigned bn_writes = 0;
   unsigned bn_reads = 0;
+  unsigned key_words = 0;                // words written by key loads
+  std::map<unsigned, bool> tag_pending;  // tag of a word that a load has still to write
 
   // Tag lookups answer after span_latency cycles, or after 1 or 2 at random
   // when it is 0, with the tags as they were in the cycle of the request.
@@ -301,8 +311,10 @@ class Bench {
       const JobRequest &r = job_queue.front();
       top->req_op_i = r.op;
       top->req_dst_i = r.dst;
-      top->req_imm_i = is_long(r) ? (r.exp_len << 9) | (r.region << 3) | r.pointer
+      top->req_imm_i = is_long(r) ? (r.seq_len << 11) | (r.key << 10) | (r.exp_len << 9) |
+                                        (r.region << 3) | r.pointer
                                   : (r.kind << 7) | (r.element << 3) | r.pointer;
+      top->req_b_i = (r.le << 22) | ((r.xfer_offset & 0xFFF) << 10) | (r.xfer_bytes & 0x3FF);
       top->desc_lengths_i = (r.exp_bits << 16) | r.mod_bits;
       top->req_a_secret_i = r.secret;
       put_bytes(top->req_a_i, r.value, 72);
@@ -311,7 +323,8 @@ class Bench {
       uint64_t *ptrs[6] = {&top->ptr0_i, &top->ptr1_i, &top->ptr2_i,
                            &top->ptr3_i, &top->ptr4_i, &top->ptr5_i};
       *ptrs[r.pointer] = r.ptr;
-      top->desc_flags_i = r.big ? (is_store(r) ? 0x4 : 0x2) : 0;
+      top->desc_flags_i = (r.big ? (is_store(r) ? 0x4 : 0x2) : 0) |
+                          (r.other_flag ? (is_store(r) ? 0x2 : 0x4) : 0);
       top->field_bytes_i = r.field_bytes;
       top->scalar_bytes_i = r.scalar_bytes;
     }
@@ -551,7 +564,6 @@ class Bench {
         Word data;
         get_bytes(top->bn_data_o, data.data(), 32);
         bn_writes++;
-        if (top->bn_secret_o) fail("bnmem write of a load tagged secret");
         if (bn_expect.empty()) {
           fail("bnmem write with none expected");
         } else {
@@ -564,10 +576,17 @@ class Bench {
           } else if (e.data != data) {
             snprintf(buf, sizeof buf, "bnmem word %u written with wrong data", addr);
             fail(buf);
+          } else if (e.secret != bool(top->bn_secret_o)) {
+            snprintf(buf, sizeof buf, "bnmem word %u written with tag %u, expected %u", addr,
+                     unsigned(top->bn_secret_o), unsigned(e.secret));
+            fail(buf);
           }
         }
         bn.words[addr] = data;
         bn.tags[addr] = top->bn_secret_o;
+        bool more = false;
+        for (const BnWrite &w : bn_expect) more = more || w.addr == addr;
+        if (!more) tag_pending.erase(addr);
       } else {
         bn_reads++;
         answer = true;
@@ -694,29 +713,48 @@ class Bench {
   // Reference behaviour of one request
   // --------------------------------------------------------------------------
 
+  // the tag a word holds once the loads accepted so far have written it
+  bool tag_of(unsigned addr) const {
+    auto it = tag_pending.find(addr);
+    return it != tag_pending.end() ? it->second : bn.tags[addr];
+  }
+
   static unsigned long_length(const JobRequest &r) {
     unsigned bits = r.exp_len ? r.exp_bits : r.mod_bits;
-    unsigned bytes = (bits + 7) / 8;
+    unsigned bytes = r.seq_len ? (r.xfer_bytes & 0x3FF) : (bits + 7) / 8;
     return bytes > 512 ? 512 : bytes == 0 ? 1 : bytes;
   }
 
+  // A part set by the sequencer starts at its offset from the pointer, and
+  // le makes it little-endian whatever the descriptor says.
+  static uint64_t long_address(const JobRequest &r) {
+    return r.ptr + (r.seq_len ? (r.xfer_offset & 0xFFF) : 0);
+  }
+
+  static bool long_big(const JobRequest &r) { return r.big && !(r.seq_len && r.le); }
+
   // A load writes every word of its area, in the order its bytes arrive.
+  // A key load tags every word it writes.
   void accept_long_load(const JobRequest &r, JobExpect &e) {
     unsigned len = long_length(r);
     unsigned top_word = (len - 1) / 32;
+    uint64_t ptr = long_address(r);
+    bool big = long_big(r);
     std::vector<Word> words(top_word + 1, Word{});
     for (unsigned i = 0; i < len; i++)
-      words[i / 32][i % 32] = mem.read(r.big ? r.ptr + len - 1 - i : r.ptr + i);
+      words[i / 32][i % 32] = mem.read(big ? ptr + len - 1 - i : ptr + i);
     for (unsigned m = 0; m <= top_word; m++) {
-      unsigned index = r.big ? top_word - m : m;
+      unsigned index = big ? top_word - m : m;
       unsigned addr = (r.region * 8 + index) & 511;
-      bn_expect.push_back(BnWrite{addr, words[index]});
+      bn_expect.push_back(BnWrite{addr, words[index], r.key});
       bn_image[addr] = words[index];
+      tag_pending[addr] = r.key;
+      if (r.key) key_words++;
     }
     e.wen = false;
-    e.error = span_error(r.ptr, len);
+    e.error = span_error(ptr, len);
     if (check_bursts)
-      for (const Burst &b : bursts_of(IdLoad, r.ptr, len)) ar_expect.push_back(b);
+      for (const Burst &b : bursts_of(IdLoad, ptr, len)) ar_expect.push_back(b);
   }
 
   // The store reads bnmem after the loads before it, whose words the image
@@ -725,8 +763,10 @@ class Bench {
   void accept_long_store(const JobRequest &r, JobExpect &e) {
     unsigned len = long_length(r);
     unsigned top_word = (len - 1) / 32;
+    uint64_t ptr = long_address(r);
+    bool big = long_big(r);
     bool tagged = false;
-    for (unsigned j = 0; j <= top_word; j++) tagged = tagged || bn.tags[(r.region * 8 + j) & 511];
+    for (unsigned j = 0; j <= top_word; j++) tagged = tagged || tag_of((r.region * 8 + j) & 511);
     close_store_reads();
     store_open = true;
     store_area = SpanExpect{(r.region * 8) & 511, top_word + 1};
@@ -740,12 +780,12 @@ class Bench {
     for (unsigned i = 0; i < len; i++) {
       unsigned addr = (r.region * 8 + i / 32) & 511;
       bool late = tag_on_answer.count(addr) != 0;
-      uint64_t at = r.big ? r.ptr + len - 1 - i : r.ptr + i;
+      uint64_t at = big ? ptr + len - 1 - i : ptr + i;
       if (mem.resp_of(at) == 0) bytes[at] = late ? 0 : bn_image[addr][i % 32];
       if (check_bursts) strobe_expect[at] = true;
       long_beats.insert(at & ~15ull);
     }
-    std::vector<Burst> bursts = bursts_of(IdStore, r.ptr, len);
+    std::vector<Burst> bursts = bursts_of(IdStore, ptr, len);
     for (Burst &b : bursts) {
       b.lookup = lookup;
       expect_store_beats += b.len + 1;
@@ -1770,6 +1810,163 @@ static void test_long_abort(Bench &b) {
   check_long(b);
 }
 
+// ----------------------------------------------------------------------------
+// Long transfers with lengths from the sequencer
+// ----------------------------------------------------------------------------
+
+// A long request whose bytes, offset and byte order come from the sequencer.
+// The descriptor's length fields and the other direction's byte-order flag
+// hold values that must not be used.
+static JobRequest seq_request(Bench &b, unsigned op, uint64_t ptr, unsigned offset, unsigned bytes,
+                              bool big, bool le) {
+  JobRequest r = long_request(b, op, ptr, 1 + unsigned(b.rng() % 512), big);
+  r.seq_len = true;
+  r.xfer_bytes = bytes;
+  r.xfer_offset = offset;
+  r.le = le;
+  r.other_flag = (b.rng() & 1) != 0;
+  return r;
+}
+
+// Every length from 1 to 512 bytes, at a random offset from the pointer and
+// with the part's first byte at each place of its beat in turn.
+static void seq_lengths(Bench &b, unsigned op, uint64_t base) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 20;
+  for (unsigned bytes = 1; bytes <= 512; bytes++) {
+    unsigned offset = unsigned(b.rng() % 0x1000);
+    uint64_t ptr = base + ((bytes - offset) & 15);
+    b.job_queue.push_back(seq_request(b, op, ptr, offset, bytes, b.rng() & 1, b.rng() & 1));
+    base += 0x2000;
+  }
+  b.run(1000000);
+  check_long(b);
+}
+
+static void test_seq_load_lengths(Bench &b) { seq_lengths(b, OpLongLoad, 0x6000000); }
+
+static void test_seq_store_lengths(Bench &b) { seq_lengths(b, OpLongStore, 0x7000000); }
+
+// le forces little-endian order whatever IN_BIG or OUT_BIG say, and with le
+// clear the flag of the transfer's own direction decides.
+static void test_seq_byte_order(Bench &b) {
+  settle_long(b, 80, 80);
+  b.mem.set.max_latency = 20;
+  uint64_t base = 0x8000000;
+  static const unsigned Bytes[] = {1, 31, 32, 33, 100, 257, 511, 512};
+  for (unsigned bytes : Bytes)
+    for (unsigned place : {0u, 1u, 7u, 15u})
+      for (unsigned order = 0; order < 4; order++)
+        for (unsigned op : {OpLongLoad, OpLongStore}) {
+          unsigned offset = 16 * unsigned(b.rng() % 200);
+          b.job_queue.push_back(
+              seq_request(b, op, base + place, offset, bytes, order & 1, (order & 2) != 0));
+          base += 0x2000;
+        }
+  b.run(600000);
+  check_long(b);
+}
+
+// The part crosses a 4 KiB boundary that the pointer alone does not reach,
+// at each beat of its span in turn. A part that starts on the boundary is
+// one burst, which the expected bursts check.
+static void test_seq_page_cross(Bench &b) {
+  settle_long(b, 60, 80);
+  b.mem.set.max_latency = 30;
+  for (unsigned k = 1; k <= 48; k++) {
+    unsigned size = LongSizes[4 + k % 12];
+    uint64_t page = 0x9000000 + 0x4000ull * k;
+    unsigned before = k % 8 == 0 ? 0 : 1 + unsigned((k * 37) % (size > 1 ? size - 1 : 1));
+    unsigned offset = 0x100 + unsigned(b.rng() % 0xE00);
+    b.job_queue.push_back(seq_request(b, OpLongLoad, page - before - offset, offset, size, k & 1,
+                                      k % 3 == 0));
+    b.job_queue.push_back(seq_request(b, OpLongStore, page + 0x2000 - before - offset, offset,
+                                      size, k & 2, k % 5 == 0));
+  }
+  b.run(400000);
+  check_long(b);
+  unsigned split = 0;
+  for (auto &a : b.mem.ar_log) split += (a.addr & 0xFFF) == 0;
+  for (auto &a : b.mem.aw_log) split += (a.addr & 0xFFF) == 0;
+  if (split != 96) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "%u bursts started at a page boundary, expected 96", split);
+    b.fail(buf);
+  }
+}
+
+// Key loads tag every word they write, with lengths from the sequencer or the
+// descriptor, and a store from a tagged area is refused. A plain load of the
+// same area clears the tags again, and the key bit of a store is ignored.
+static void test_key_loads(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 30;
+  unsigned refused = 0;
+  uint64_t base = 0xA000000;
+  for (unsigned k = 0; k < 24; k++) {
+    unsigned region = 8 * (k % 6);
+    unsigned bytes = 1 + unsigned(b.rng() % 512);
+    JobRequest load = k % 3 == 0 ? long_request(b, OpLongLoad, base + k, bytes, k & 1)
+                                 : seq_request(b, OpLongLoad, base + k, unsigned(b.rng() % 0x800),
+                                               bytes, k & 1, k & 2);
+    load.region = region;
+    load.key = k % 4 != 3;
+    JobRequest store = seq_request(b, OpLongStore, base + 0x1000 + k, 0, 1 + unsigned(b.rng() % 32),
+                                   k & 1, false);
+    store.region = region;
+    store.key = true;
+    refused += load.key;
+    b.job_queue.push_back(load);
+    b.job_queue.push_back(store);
+    base += 0x4000;
+  }
+  b.refused_pulses = 0;
+  b.run(400000);
+  check_long(b);
+  if (b.refused_pulses != refused) {
+    char buf[80];
+    snprintf(buf, sizeof buf, "%u refused pulses, expected %u", b.refused_pulses, refused);
+    b.fail(buf);
+  }
+  if (b.key_words == 0) b.fail("no word written by a key load");
+}
+
+// A key image of 72*L bytes, little-endian, read in parts of at most 512
+// bytes at offsets 0, 512 and 1024 into consecutive areas, lands in bnmem as
+// one little-endian string with every word tagged. IN_BIG is set and must
+// be ignored.
+static void test_key_image_parts(Bench &b) {
+  settle_long(b, 70, 70);
+  b.mem.set.max_latency = 40;
+  uint64_t base = 0xB000000;
+  unsigned first_region = 0;
+  for (unsigned slots : {1u, 4u, 10u, 19u}) {
+    unsigned total = 72 * slots;
+    uint64_t ptr = base + unsigned(b.rng() % 0x1000);
+    for (unsigned offset = 0; offset < total; offset += 512) {
+      unsigned bytes = std::min(512u, total - offset);
+      JobRequest r = seq_request(b, OpLongLoad, ptr, offset, bytes, true, true);
+      r.pointer = 1;
+      r.key = true;
+      r.region = first_region + 2 * (offset / 512);
+      b.job_queue.push_back(r);
+    }
+    b.run();
+    for (unsigned j = 0; j < total; j++) {
+      unsigned word = first_region * 8 + j / 32;
+      if (b.bn.words[word][j % 32] != b.mem.read(ptr + j) || !b.bn.tags[word]) {
+        char buf[120];
+        snprintf(buf, sizeof buf, "image of %u slots: byte %u wrong or untagged in bnmem", slots, j);
+        b.fail(buf);
+        break;
+      }
+    }
+    first_region += 6;
+    base += 0x10000;
+  }
+  check_long(b);
+}
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -1821,6 +2018,12 @@ int main(int argc, char **argv) {
       {"long_store_after_load", test_long_store_after_load},
       {"long_withdraw", test_long_withdraw},
       {"long_abort", test_long_abort},
+      {"seq_load_lengths", test_seq_load_lengths},
+      {"seq_store_lengths", test_seq_store_lengths},
+      {"seq_byte_order", test_seq_byte_order},
+      {"seq_page_cross", test_seq_page_cross},
+      {"key_loads", test_key_loads},
+      {"key_image_parts", test_key_image_parts},
   };
 
   lzp_tb::Tally tally;

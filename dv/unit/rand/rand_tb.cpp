@@ -28,6 +28,7 @@ constexpr int kOpField = 1;
 constexpr int kOpBlind = 2;
 constexpr int kOpWord = 3;
 constexpr int kOpLongWord = 4;
+constexpr int kOpLongBits = 5;
 constexpr int kRegions = 64;
 constexpr int kRegionWords = 8;
 constexpr int kBnDataWords = 8;
@@ -155,6 +156,23 @@ BnWrite blinding_word(int region, uint64_t r) {
   return w;
 }
 
+// The words of an RN_LBITS draw as bnmem holds them: word i of the draw at
+// bits [64i+63:64i] of the area, four to a 256-bit word, zero above the
+// last, every word tagged.
+std::vector<BnWrite> long_words(int region, const std::vector<uint64_t> &drawn) {
+  std::vector<BnWrite> out((drawn.size() + 3) / 4);
+  for (size_t g = 0; g < out.size(); g++) {
+    out[g].addr = int((region * kRegionWords + g) % 512);
+    out[g].write = true;
+    out[g].secret = true;
+  }
+  for (size_t i = 0; i < drawn.size(); i++) {
+    out[i / 4].data[2 * (i % 4)] = uint32_t(drawn[i]);
+    out[i / 4].data[2 * (i % 4) + 1] = uint32_t(drawn[i] >> 32);
+  }
+  return out;
+}
+
 // ---------------------------------------------------------------------------
 // Driver
 // ---------------------------------------------------------------------------
@@ -176,6 +194,7 @@ struct Bench {
   int imm = 0;
   std::vector<BnWrite> writes;
   bool bn_waiting = false;
+  bool bn_cancel = false;
   BnWrite bn_offered;
 
   Bench(Vrand_tb_top *d, uint64_t seed) : dut(d), clock(d), rng(seed), ready_rng(seed + 1) {}
@@ -209,12 +228,14 @@ struct Bench {
     return w;
   }
 
-  // A request refused by bn_ready_i must be offered again unchanged.
+  // A request refused by bn_ready_i must be offered again unchanged, unless
+  // a stop cancelled its draw in that edge, which drops it.
   void watch_bn() {
     BnWrite now = bn_request();
-    if (bn_waiting && (!dut->bn_valid_o || !(now == bn_offered)))
+    if (bn_waiting && !(bn_cancel && !dut->bn_valid_o) && (!dut->bn_valid_o || !(now == bn_offered)))
       fail("bnmem request changed before it was taken");
     bn_waiting = dut->bn_valid_o && !dut->bn_ready_i;
+    bn_cancel = dut->cancel_o;
     bn_offered = now;
     if (dut->bn_valid_o && dut->bn_ready_i) writes.push_back(now);
   }
@@ -1009,6 +1030,182 @@ int main(int argc, char **argv) {
     uint64_t word = b.rng();
     b.stream.push_back(word);
     return next_writes(first, 18, word) && ok;
+  });
+
+  // ===========================================================================
+  // Long draws of key material
+  // ===========================================================================
+
+  // Starts an RN_LBITS of count words (the b operand) into the region.
+  auto start_bits = [&](int region, int count) {
+    Bn w;
+    BN_set_word(w.v, count);
+    b.imm = region;
+    b.start(kOpLongBits, nullptr, w.v);
+  };
+
+  // Checks that the writes since first are the area's words for the drawn
+  // words, in order.
+  auto wrote_bits = [&](size_t first, int region, const std::vector<uint64_t> &drawn) {
+    std::vector<BnWrite> expect = long_words(region, drawn);
+    bool ok = b.writes.size() == first + expect.size();
+    for (size_t g = 0; ok && g < expect.size(); g++) ok = b.writes[first + g] == expect[g];
+    if (!ok)
+      std::printf("  region %d, %zu words: %zu writes, %zu expected\n", region, drawn.size(),
+                  b.writes.size() - first, expect.size());
+    return ok;
+  };
+
+  run("RN_LBITS writes 1 to 65 words, tagged, zero above", [&] {
+    b.drain();
+    bool ok = true;
+    for (int count = 1; count <= 65; count++) {
+      int region = int(b.rng() % 62);
+      b.ready_percent = count % 3 == 0 ? 30 : 100;
+      b.valid_percent = count % 2 == 0 ? 100 : 60;
+      std::vector<uint64_t> drawn;
+      for (int i = 0; i < count; i++) drawn.push_back(i == 0 ? ~uint64_t(0) : b.rng());
+      for (uint64_t x : drawn) b.stream.push_back(x);
+      b.push_random(3);
+      size_t first = b.writes.size();
+      size_t before = b.consumed;
+      Bn w;
+      BN_set_word(w.v, count);
+      b.imm = region;
+      Rsp r = b.request(kOpLongBits, nullptr, w.v);
+      ok &= !r.error && !r.wen && !r.secret && BN_is_zero(r.data.v) && !r.timeout;
+      ok &= b.consumed == before + count && wrote_bits(first, region, drawn);
+      b.drain();
+    }
+    b.restore();
+    return ok;
+  });
+
+  run("RN_LBITS takes a word in every cycle", [&] {
+    // 65 words offered without wait and bnmem always ready: no cycle is lost
+    // to a group write
+    b.drain();
+    b.valid_percent = 100;
+    b.push_random(65);
+    start_bits(40, 65);
+    size_t before = b.consumed;
+    int waited = lzp_tb::wait_for(b, dut->rsp_valid_o, 200);
+    bool ok = waited >= 0 && b.consumed == before + 65;
+    std::printf("  65 words answered %d cycles after the accept edge\n", waited);
+    ok &= waited <= 65 + 4;
+    b.take_response();
+    b.restore();
+    return ok;
+  });
+
+  run("RN_LBITS waits for bnmem with no timeout", [&] {
+    b.drain();
+    dut->timeout_i = 5;
+    b.valid_percent = 100;
+    b.ready_percent = 0;
+    std::vector<uint64_t> drawn;
+    for (int i = 0; i < 10; i++) drawn.push_back(b.rng());
+    for (uint64_t x : drawn) b.stream.push_back(x);
+    size_t first = b.writes.size();
+    size_t before = b.consumed;
+    start_bits(20, 10);
+    bool ok = true;
+    for (int i = 0; i < 40; i++) {
+      dut->eval();
+      ok &= !dut->rsp_valid_o && !dut->timeout_o && !dut->cancel_o;
+      b.tick();
+    }
+    // the first group waits, and the word that would end the second is held
+    ok &= b.consumed == before + 7 && b.writes.size() == first && dut->bn_valid_o;
+    b.ready_percent = 100;
+    ok &= lzp_tb::wait_for(b, dut->rsp_valid_o, 40) >= 0;
+    bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+    ok &= !error && !dut->timeout_o && b.consumed == before + 10 && wrote_bits(first, 20, drawn);
+    b.take_response();
+    b.restore();
+    return ok;
+  });
+
+  run("a stop in RN_LBITS drops the waiting group", [&] {
+    b.drain();
+    dut->timeout_i = 0;
+    b.valid_percent = 100;
+    b.ready_percent = 0;
+    b.push_random(6);
+    size_t first = b.writes.size();
+    size_t before = b.consumed;
+    start_bits(3, 20);
+    bool ok = lzp_tb::wait_for(b, dut->bn_valid_o, 20) >= 0;
+    for (int i = 0; i < 10; i++) b.tick();
+    ok &= b.consumed == before + 6;
+    ok &= stop_for(5);
+    for (int i = 0; i < 10; i++) {
+      dut->eval();
+      ok &= !dut->bn_valid_o;
+      b.tick();
+    }
+    b.ready_percent = 100;
+    ok &= b.writes.size() == first;
+    // the next draw starts at word 0 of its own area
+    std::vector<uint64_t> drawn = {b.rng(), b.rng(), b.rng()};
+    for (uint64_t x : drawn) b.stream.push_back(x);
+    Bn w;
+    BN_set_word(w.v, 3);
+    b.imm = 9;
+    Rsp r = b.request(kOpLongBits, nullptr, w.v);
+    ok &= !r.error && wrote_bits(first, 9, drawn);
+    b.restore();
+    return ok;
+  });
+
+  run("RN_LBITS answers a timeout after its group lands", [&] {
+    b.drain();
+    dut->timeout_i = 20;
+    b.valid_percent = 100;
+    b.ready_percent = 0;
+    std::vector<uint64_t> drawn;
+    for (int i = 0; i < 5; i++) drawn.push_back(b.rng());
+    for (uint64_t x : drawn) b.stream.push_back(x);
+    size_t first = b.writes.size();
+    start_bits(50, 12);
+    int waited = lzp_tb::wait_for(b, dut->timeout_o, 60);
+    dut->eval();
+    bool ok = waited >= 0 && !dut->rsp_valid_o && dut->bn_valid_o;
+    b.ready_percent = 100;
+    ok &= lzp_tb::wait_for(b, dut->rsp_valid_o, 10) >= 0;
+    bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+    drawn.resize(4);
+    ok &= error && !dut->rsp_wen_o && wrote_bits(first, 50, drawn);
+    b.take_response();
+    b.restore();
+    // the next request clears the timeout
+    std::vector<uint64_t> next = {b.rng()};
+    b.stream.push_back(next[0]);
+    Bn w;
+    BN_set_word(w.v, 1);
+    b.imm = 51;
+    Rsp r = b.request(kOpLongBits, nullptr, w.v);
+    ok &= !r.error && !r.timeout && wrote_bits(first + 1, 51, next);
+    b.restore();
+    return ok;
+  });
+
+  run("RN_LBITS refuses counts 0 and 66 with no draw", [&] {
+    b.drain();
+    b.push_random(2);
+    bool ok = true;
+    for (int count : {0, 66, 255}) {
+      size_t first = b.writes.size();
+      size_t before = b.consumed;
+      Bn w;
+      BN_set_word(w.v, count);
+      b.imm = 5;
+      Rsp r = b.request(kOpLongBits, nullptr, w.v);
+      ok &= r.error && !r.wen && b.consumed == before && b.writes.size() == first;
+    }
+    b.drain();
+    b.restore();
+    return ok;
   });
 
   run("no assertion failed", [&] { return !Verilated::gotError(); });
