@@ -430,7 +430,8 @@ Unit                Change
                     (``lzp_seq_rom_long``), flush and scrub of ``lzp_bn``
 ``lzp_dma``         DM_LLOAD and DM_LSTORE of up to 512 bytes between memory and
                     bnmem (``lzp_dma_bn``)
-``lzp_rand``        RN_LWORD, the blinding word written into bnmem
+``lzp_rand``        RN_LWORD, the blinding word written into bnmem, and
+                    RN_LBITS, tagged words for key material
 ==================  ==============================================================
 
 No cycle count of a long-integer job has been measured at the ports yet. The
@@ -725,6 +726,16 @@ gets one response, which writes no register and carries the error flag of a
 failed load or a refused store. The length comes from mod_bits or, for e,
 from exp_bits.
 
+A long transfer with bit ``DmLongSeqLenLsb`` of its immediate set takes its
+length and address from the sequencer instead: ``lzp_xfer_len_t`` in the
+low bits of the b operand gives 1 to 512 bytes, a byte offset from the
+pointer of up to 4,095, and a flag that makes the operand little-endian
+whatever the descriptor's byte order. A long load with bit ``DmLongKeyLsb``
+set writes every word with its secret tag set. These are the transfers of
+the key images planned for the key programs, none of which the ROM runs
+yet; ``make test-dma`` covers them (``seq_load_lengths`` to
+``key_image_parts``).
+
 A load cuts the byte stream of its burst into 32-byte words. A big-endian
 operand has its short top word first and a little-endian operand has it
 last. The m-th word of the burst then ends in beat first + 2m, where first
@@ -772,6 +783,15 @@ ENTROPY_ERROR. A stop that arrives after the word was taken lets the write
 finish, as a stop after the word of RN_BLIND lets the blinded scalar finish.
 ``lzp_rand`` then answers the sequencer as for RN_BLIND, with no register
 write. After a timeout it answers with the error flag set and writes nothing.
+
+RN_LBITS draws 1 to 65 entropy words, the count in the low byte of the b
+operand, into the region of the immediate from its word 0 up, four to a
+256-bit word, with the lanes above the last word zero and every word
+tagged. A group waits while the group before it still waits for the
+transfer port, and a stop drops a waiting group. A timeout lets a completed
+group land and then answers with the error flag set. A count of 0 or above
+65 is answered with the error flag and no draw. The ROM does not use
+RN_LBITS yet; ``make test-rand`` covers it.
 
 The word is written with its secret tag clear. The first stage has no source
 of tags, and a tagged r would tag EB and, through its windows, the result,

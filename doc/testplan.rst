@@ -1016,10 +1016,17 @@ tests in the table below. All of them are in ``make test``.
        ``long_tag_after_lookup``, ``long_store_after_load``,
        ``long_withdraw`` and ``long_abort``, and the write limit of 4 in
        ``write_limit``, ``write_limit_whole`` and ``write_limit_mixed``.
+       Transfers whose length, offset and byte order the sequencer sets
+       (``seq_load_lengths``, ``seq_store_lengths``, ``seq_byte_order``,
+       ``seq_page_cross``), tagged key loads (``key_loads``) and a key image
+       in parts at offsets 0, 512 and 1,024 (``key_image_parts``).
    * - ``make test-rand``
      - RN_LWORD against a model of the transfer port's ready: the word in
        every region, the draw order, a held write, and stops before, during
        and after the entropy wait.
+       RN_LBITS with 1 to 65 words (tags, zero lanes above the count), a word
+       in every cycle, a write held by the port, a stop with a group waiting,
+       a timeout after a group, and the counts 0 and 66 refused.
    * - ``make test-seq-modexp``
      - Both programs on the sequencer with ``lzp_bn`` and the multiplier as
        RTL against GMP, with the transfers and the blinding word modelled at

@@ -125,7 +125,10 @@ Every line below is exercised by `make test` on the design as it stands.
   products of up to 32 words, a 4,096-bit modulus buffer of two contexts,
   two products interleaved on the one partial-product array). `lzp_dma`
   moves operands of up to 512 bytes between memory and bnmem in bursts of up
-  to 33 beats.
+  to 33 beats. Transfers with a length and offset set by the sequencer,
+  tagged key loads and tagged multi-word draws (RN_LBITS) are built and
+  unit-tested (`make test-dma`, `make test-rand`) but not yet used by any
+  program.
 
 ## 3. Build and test
 
