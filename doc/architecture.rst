@@ -787,7 +787,8 @@ write. After a timeout it answers with the error flag set and writes nothing.
 RN_LBITS draws 1 to 65 entropy words, the count in the low byte of the b
 operand, into the region of the immediate from its word 0 up, four to a
 256-bit word, with the lanes above the last word zero and every word
-tagged. A group waits while the group before it still waits for the
+tagged. With bit 8 of the b operand set, bit 63 of the last word is written
+as zero, so that W words give a value of 64W - 1 bits. A group waits while the group before it still waits for the
 transfer port, and a stop drops a waiting group. A timeout lets a completed
 group land and then answers with the error flag set. A count of 0 or above
 65 is answered with the error flag and no draw. The ROM does not use

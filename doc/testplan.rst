@@ -1026,7 +1026,8 @@ tests in the table below. All of them are in ``make test``.
        and after the entropy wait.
        RN_LBITS with 1 to 65 words (tags, zero lanes above the count), a word
        in every cycle, a write held by the port, a stop with a group waiting,
-       a timeout after a group, and the counts 0 and 66 refused.
+       a timeout after a group, the counts 0 and 66 refused, and the drop of bit
+       63 of the last word.
    * - ``make test-seq-modexp``
      - Both programs on the sequencer with ``lzp_bn`` and the multiplier as
        RTL against GMP, with the transfers and the blinding word modelled at

@@ -368,6 +368,9 @@ package lzp_pkg;
 
   // RN_LWORD draws one entropy word into word 0 of the region in imm
   localparam int unsigned RnLongRegionLsb = 0;
+  // RN_LBITS takes its word count in b[7:0] and drops bit 63 of its last word
+  // when this bit of b is set
+  localparam int unsigned RnDropTopBit = 8;
 
   // lzp_keystore
   localparam logic [UnitOpWidth-1:0] KS_READ = 5'd0;

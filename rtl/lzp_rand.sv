@@ -118,6 +118,7 @@ module lzp_rand
   // long draw state
   logic                                           long_q;
   logic                                           long_key_q;
+  logic                                           long_drop_q;
   bn_region_t                                     region_q;
   logic       [LongCountWidth-1:0]                long_words_q;
   logic       [LongCountWidth-1:0]                long_index_q;
@@ -474,15 +475,21 @@ module lzp_rand
   assign long_hold = long_q && group_end && out_valid_q;
 
   // lanes at and above the new word's are still zero in the pack
+  // RN_LBITS may drop bit 63 of its last word, so that a draw of W words
+  // gives a value of 64W - 1 bits
   always_comb begin
     group_word = bn_word_t'(pack_q);
     group_word[lane*WordWidth+:WordWidth] = ent_data_i;
+    if (long_last && long_drop_q) begin
+      group_word[lane*WordWidth+WordWidth-1] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       long_q       <= 1'b0;
       long_key_q   <= 1'b0;
+      long_drop_q  <= 1'b0;
       region_q     <= '0;
       long_words_q <= '0;
       long_index_q <= '0;
@@ -493,6 +500,7 @@ module lzp_rand
       if (req_fire) begin
         long_q       <= req_long;
         long_key_q   <= (req_i.op == RN_LBITS);
+        long_drop_q  <= (req_i.op == RN_LBITS) && req_i.b[RnDropTopBit];
         region_q     <= req_i.imm[RnLongRegionLsb+:BnRegionWidth];
         long_words_q <= req_long_words;
         long_index_q <= '0;

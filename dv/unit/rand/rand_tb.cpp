@@ -1081,6 +1081,28 @@ int main(int argc, char **argv) {
     return ok;
   });
 
+  run("RN_LBITS with b[8] set drops bit 63 of its last word only", [&] {
+    b.drain();
+    bool ok = true;
+    for (int count : {1, 2, 4, 5, 33, 65}) {
+      int region = int(b.rng() % 62);
+      std::vector<uint64_t> drawn;
+      for (int i = 0; i < count; i++) drawn.push_back(~uint64_t(0) ^ (b.rng() & 0xffff));
+      for (uint64_t x : drawn) b.stream.push_back(x);
+      b.push_random(2);
+      size_t first = b.writes.size();
+      Bn w;
+      BN_set_word(w.v, 0x100 | count);
+      b.imm = region;
+      Rsp r = b.request(kOpLongBits, nullptr, w.v);
+      drawn.back() &= ~(uint64_t(1) << 63);
+      ok &= !r.error && !r.timeout && wrote_bits(first, region, drawn);
+      b.drain();
+    }
+    b.restore();
+    return ok;
+  });
+
   run("RN_LBITS takes a word in every cycle", [&] {
     // 65 words offered without wait and bnmem always ready: no cycle is lost
     // to a group write
