@@ -64,7 +64,20 @@ below.
    * - POINT_MUL without input checks
      - ``pmul_invalid_points``
    * - Exponent taken from a key slot
-     - ``modexp_ignored_fields`` (first stage only)
+     - ``modexp_ignored_fields``, and the cases of section Key Objects for
+       the N^2 job on an EC slot and an RSA span, an EC key on another
+       entry and CURVE_LOAD over a bound entry (not yet written)
+   * - Spans without boundaries
+     - ``rsa_crt_unequal_primes``, ``rsa_crt_unequal_2048``,
+       ``rsa_bad_key``, and the span cases of section Key Objects (not yet
+       written)
+   * - Tags lost on RSA_CRT intermediates
+     - Tag rules of ``make test-bn``. A planted bug that stores an
+       intermediate region has not yet been run.
+   * - RSA without CRT released unchecked
+     - ``rsa_priv_inconsistent_key``, ``rsa_crt_inconsistent_key``,
+       ``rsa_crt_inconsistent_2048``. Fault injection into a running
+       exponentiation is not yet written.
    * - Long-integer budgets
      - No case checks a long count against the budgets.
        ``modexp_pub_<bits>`` and ``modexp_<bits>`` print the counts.
@@ -1016,22 +1029,77 @@ tests in the table below. All of them are in ``make test``.
        ``long_tag_after_lookup``, ``long_store_after_load``,
        ``long_withdraw`` and ``long_abort``, and the write limit of 4 in
        ``write_limit``, ``write_limit_whole`` and ``write_limit_mixed``.
-       Transfers whose length, offset and byte order the sequencer sets
-       (``seq_load_lengths``, ``seq_store_lengths``, ``seq_byte_order``,
-       ``seq_page_cross``), tagged key loads (``key_loads``) and a key image
-       in parts at offsets 0, 512 and 1,024 (``key_image_parts``).
    * - ``make test-rand``
      - RN_LWORD against a model of the transfer port's ready: the word in
        every region, the draw order, a held write, and stops before, during
        and after the entropy wait.
-       RN_LBITS with 1 to 65 words (tags, zero lanes above the count), a word
-       in every cycle, a write held by the port, a stop with a group waiting,
-       a timeout after a group, and the counts 0 and 66 refused.
    * - ``make test-seq-modexp``
      - Both programs on the sequencer with ``lzp_bn`` and the multiplier as
        RTL against GMP, with the transfers and the blinding word modelled at
        the transfer port. ``SEQ_MODEXP_ARGS=+large=1`` runs MODEXP at 2,048
        bits with PRIME and the 4,096-bit jobs, outside CI.
+
+Key Objects
+===========
+
+The cases below test slot metadata, spans and the programs RSA_PRIV,
+RSA_CRT, FFDH_KEYGEN and FFDH (Lanzhou-PKA Interface Specification, sections
+Slot Metadata and Key Objects to Cycle Counts of Key Programs). The reference
+model predicts each job, its draws and the key FFDH_KEYGEN writes, and
+OpenSSL checks every result again (raw RSA private operations and DH
+derivation in the named groups). Small cases (RSA-1024 CRT, RSA-512 private
+and one FFDH-2048 job) are in the default list, the larger ones in
+``+list=long-key``, and the equal-count sets in ``+list=long-key-const``,
+run by ``make test-const-keys`` outside CI. The cases were written from the
+specification, and none has yet run on the RTL of this stage. Cases marked
+as not yet written are planned and have no code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checks
+   * - ``rsa_priv_512``, ``rsa_priv_2048``, ``rsa_priv_4096``
+     - RSA_PRIV from a span and from a key image against OpenSSL, both byte
+       orders of b and y, with the blinding word from the model.
+   * - ``rsa_crt_1024``, ``rsa_crt_2048``, ``rsa_crt_3072``,
+       ``rsa_crt_4096``, ``rsa_openssl_keys_2048``
+     - RSA_CRT at each length, keys from OpenSSL's key generation and from
+       the harness, spans loaded through the key window, the secure port
+       and both.
+   * - ``rsa_crt_unequal_primes``, ``rsa_crt_unequal_2048``
+     - bits(q) above and below bits(p), K from the longer prime.
+   * - ``rsa_key_image_loads``
+     - Key images in memory across 4 KiB, in parts of 512 bytes, with
+       IN_BIG set to show that it does not apply to the image, and a bus
+       error on the header and on each part.
+   * - ``rsa_bad_key``, ``rsa_corner_values``
+     - Every header limit and component check (KEY_ERROR), b and c equal to
+       n (OPERAND_INVALID), b = 0 and 1, and L not equal to the formula.
+   * - ``rsa_priv_inconsistent_key``, ``rsa_crt_inconsistent_key``,
+       ``rsa_crt_inconsistent_2048``
+     - A key whose d disagrees with e fails the release check: FAULT, no
+       store, and every slot of the span zeroized where the ring may write.
+   * - ``ffdh_*`` (not yet written)
+     - FFDH_KEYGEN in each group with the span and metadata written, then
+       FFDH with the key from the span and from memory, with and without
+       FULL_CHECK, against DH derivation in OpenSSL. Peer y of 0, 1, p - 1,
+       p and an element outside the subgroup, x of 0 and q, a group byte of
+       6, a destination span past slot 63 and a destination slot of another
+       ring.
+   * - ``keyobj_*`` (not yet written)
+     - KEY_CMD and secure-port loads of kinds 5 to 7, an EC key used on
+       another curve entry, CURVE_LOAD over an entry with a bound slot and
+       a key bound during a load, the N^2 MODEXP job on an EC slot and on
+       an RSA span, a span start off by one, a half-loaded span, a span past
+       slot 63, a span with a slot of another ring, a zeroize of each slot
+       of a span before, during and after its read, and a commit and a
+       secure-port load to a span that FFDH_KEYGEN is writing.
+   * - ``const_rsa_crt_2048``, ``const_rsa_priv_2048``,
+       ``const_ffdh_2048``
+     - One count for 200 keys and inputs at 2,048 bits, in
+       ``make test-const-keys``.
 
 Model Checks
 ============
@@ -1151,6 +1219,14 @@ is not declared there. The groups are listed in the table below.
    * - Entropy
      - Ports
      - ``ent_ready_o`` high with no word offered.
+   * - Key objects
+     - Bench
+     - Each kind written by KEY_CMD and by the secure port, a refused kind,
+       RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH with each status they can
+       give, keys from a span and from memory, FULL_CHECK, each group, a
+       CURVE_LOAD refused for a bound entry, and a zeroize of a span slot
+       during a job. These points are planned and not yet declared in the
+       wrapper.
 
 The abort and reset classes are judged by the bench when the CTRL write is
 issued, from the transfers outstanding on the memory port and the ring's

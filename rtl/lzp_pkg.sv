@@ -106,7 +106,11 @@ package lzp_pkg;
     OP_POINT_MUL  = 8'h07,
     OP_X25519     = 8'h08,
     OP_MODEXP_PUB = 8'h09,
-    OP_MODEXP     = 8'h0A
+    OP_MODEXP      = 8'h0A,
+    OP_RSA_PRIV    = 8'h0B,
+    OP_RSA_CRT     = 8'h0C,
+    OP_FFDH_KEYGEN = 8'h0D,
+    OP_FFDH        = 8'h0E
   } lzp_opcode_e;
 
   // descriptor flag bits
@@ -115,6 +119,7 @@ package lzp_pkg;
   localparam int unsigned FlagOutBig = 2;
   localparam int unsigned FlagKeyInSlot = 3;
   localparam int unsigned FlagPrime = 4;
+  localparam int unsigned FlagFullCheck = 5;
 
   typedef enum logic [StatusWidth-1:0] {
     ST_OK              = 8'h00,
@@ -372,6 +377,13 @@ package lzp_pkg;
   // lzp_keystore
   localparam logic [UnitOpWidth-1:0] KS_READ = 5'd0;
   localparam logic [UnitOpWidth-1:0] KS_WRITE = 5'd1;
+  localparam logic [UnitOpWidth-1:0] KS_SPAN = 5'd2;
+  localparam logic [UnitOpWidth-1:0] KS_SPANW = 5'd3;
+
+  // KS_SPAN names the expected head kind, KS_SPANW the span length and binding
+  localparam int unsigned KsKindLsb = 0;
+  localparam int unsigned KsSpanLsb = 0;
+  localparam int unsigned KsBindingLsb = 5;
 
   // lzp_curvetab
   localparam logic [UnitOpWidth-1:0] CT_READ = 5'd0;
@@ -469,7 +481,13 @@ package lzp_pkg;
     BN_LMUL   = 5'd13,
     BN_LSQR   = 5'd14,
     BN_LMULW  = 5'd15,
-    BN_LPMUL  = 5'd16
+    BN_LPMUL  = 5'd16,
+    BN_LKEY   = 5'd17,
+    BN_LKOUT  = 5'd18,
+    BN_LEXTR  = 5'd19,
+    BN_LHEAD  = 5'd20,
+    BN_LGRP   = 5'd21,
+    BN_LREL   = 5'd22
   } lzp_bn_op_e;
 
   // long instruction with its lengths resolved by the sequencer
@@ -487,6 +505,7 @@ package lzp_pkg;
 
   // flags of one finished long instruction
   typedef struct packed {
+    logic [WordWidth-1:0] value;
     lzp_bn_op_e           op;
     logic [FlagWidth-1:0] flags;
   } lzp_bn_rsp_t;
@@ -667,7 +686,41 @@ package lzp_pkg;
 
   localparam int unsigned KeyBeats = OperandWidth / WordWidth;
 
+  // kind of the key object a slot holds
+  typedef enum logic [2:0] {
+    KIND_EC       = 3'd0,
+    KIND_RSA_CRT  = 3'd1,
+    KIND_RSA_PRIV = 3'd2,
+    KIND_FFDH     = 3'd3,
+    KIND_CONT     = 3'd4
+  } lzp_key_kind_e;
+
+  localparam int unsigned KeySpanWidth = 5;
+  localparam int unsigned BindingWidth = 6;
+  localparam int unsigned NumFfdhGroups = 6;
+
+  typedef logic [KeySpanWidth-1:0] span_len_t;
+
+  // metadata beside each slot: curve entry, group or head slot, and span length
   typedef struct packed {
+    lzp_key_kind_e           kind;
+    logic [BindingWidth-1:0] binding;
+    span_len_t               span;
+  } lzp_key_meta_t;
+
+  // KEY_CMD fields
+  localparam int unsigned KeyCmdKindLsb = 12;
+  localparam int unsigned KeyCmdBindingLsb = 16;
+  localparam int unsigned KeyCmdSpanLsb = 24;
+
+  // 256-bit word of a span on its way between the key store and bnmem
+  typedef struct packed {
+    bn_word_t data;
+    logic     last;
+  } lzp_ks_word_t;
+
+  typedef struct packed {
+    lzp_key_meta_t        meta;
     slot_t                slot;
     ring_t                ring;
     logic [WordWidth-1:0] data;

@@ -80,9 +80,28 @@
 #define LZP_KEY_CMD_SLOT_MASK  0x3Fu
 #define LZP_KEY_CMD_RING_SHIFT 8u
 #define LZP_KEY_CMD_RING_MASK  0xFu
+#define LZP_KEY_CMD_KIND_SHIFT    12u
+#define LZP_KEY_CMD_KIND_MASK     0x7u
+#define LZP_KEY_CMD_BINDING_SHIFT 16u
+#define LZP_KEY_CMD_BINDING_MASK  0x3Fu
+#define LZP_KEY_CMD_SPAN_SHIFT    24u
+#define LZP_KEY_CMD_SPAN_MASK     0x1Fu
 #define LZP_KEY_CMD(ring, slot) \
   ((((ring) & LZP_KEY_CMD_RING_MASK) << LZP_KEY_CMD_RING_SHIFT) | \
    (((slot) & LZP_KEY_CMD_SLOT_MASK) << LZP_KEY_CMD_SLOT_SHIFT))
+#define LZP_KEY_CMD_META(slot, ring, kind, binding, span) \
+  (LZP_KEY_CMD((ring), (slot)) | \
+   (((kind) & LZP_KEY_CMD_KIND_MASK) << LZP_KEY_CMD_KIND_SHIFT) | \
+   (((binding) & LZP_KEY_CMD_BINDING_MASK) << LZP_KEY_CMD_BINDING_SHIFT) | \
+   (((span) & LZP_KEY_CMD_SPAN_MASK) << LZP_KEY_CMD_SPAN_SHIFT))
+
+/* key kinds, in KEY_CMD and the secure port's meta */
+#define LZP_KIND_EC            0u
+#define LZP_KIND_RSA_CRT       1u
+#define LZP_KIND_RSA_PRIV      2u
+#define LZP_KIND_FFDH          3u
+#define LZP_KIND_CONT          4u
+#define LZP_KIND_COUNT         5u
 
 /* =============================================================================
  * Per-ring registers
@@ -171,6 +190,7 @@
 #define LZP_FLAG_OUT_BIG       (1u << 2)
 #define LZP_FLAG_KEY_IN_SLOT   (1u << 3)
 #define LZP_FLAG_PRIME         (1u << 4)
+#define LZP_FLAG_FULL_CHECK    (1u << 5)
 
 /* opcodes */
 #define LZP_OP_CURVE_LOAD      0x01u
@@ -185,11 +205,58 @@
 /* long-integer opcodes */
 #define LZP_OP_MODEXP_PUB      0x09u
 #define LZP_OP_MODEXP          0x0Au
+#define LZP_OP_RSA_PRIV        0x0Bu
+#define LZP_OP_RSA_CRT         0x0Cu
+#define LZP_OP_FFDH_KEYGEN     0x0Du
+#define LZP_OP_FFDH            0x0Eu
+#define LZP_OP_LAST            0x0Eu
 
 /* long-integer lengths */
 #define LZP_MOD_BITS_MIN       256u
 #define LZP_MOD_BITS_MAX       4096u
 #define LZP_LONG_BYTES_MAX     512u
+
+/* =============================================================================
+ * Long key objects
+ * ============================================================================= */
+
+#define LZP_SPAN_MAX           31u
+#define LZP_SLOT_BYTES         72u
+
+/* RSA header, bit offsets in S */
+#define LZP_RSA_HDR_BITS_N     0u
+#define LZP_RSA_HDR_BITS_P     0u
+#define LZP_RSA_HDR_BITS_Q     16u
+#define LZP_RSA_HDR_BITS_E     32u
+#define LZP_RSA_HDR_E          64u
+#define LZP_RSA_E_BITS_MAX     256u
+#define LZP_RSA_COMPONENTS     576u
+
+/* RSA limits */
+#define LZP_RSA_N_BITS_MIN     256u
+#define LZP_RSA_N_BITS_MAX     4096u
+#define LZP_RSA_PQ_BITS_MIN    128u
+#define LZP_RSA_PQ_BITS_MAX    2048u
+#define LZP_RSA_PART_BYTES     512u
+
+/* words of 64 bits per component, and span length in slots */
+#define LZP_CEIL_DIV(a, b)         (((a) + (b) - 1u) / (b))
+#define LZP_RSA_PRIV_K(bits_n)     LZP_CEIL_DIV((bits_n), 64u)
+#define LZP_RSA_CRT_K(bits_p, bits_q) \
+  LZP_CEIL_DIV(((bits_p) > (bits_q) ? (bits_p) : (bits_q)), 64u)
+#define LZP_RSA_PRIV_SPAN(k)       (1u + LZP_CEIL_DIV(2u * (k), 9u))
+#define LZP_RSA_CRT_SPAN(k)        (1u + LZP_CEIL_DIV(5u * (k), 9u))
+#define LZP_FFDH_SPAN(kp)          LZP_CEIL_DIV((kp), 9u)
+#define LZP_KEY_IMAGE_BYTES(span)  (LZP_SLOT_BYTES * (span))
+
+/* named groups, in the curve byte of FFDH_KEYGEN and FFDH */
+#define LZP_GROUP_FFDHE2048    0u
+#define LZP_GROUP_FFDHE3072    1u
+#define LZP_GROUP_FFDHE4096    2u
+#define LZP_GROUP_MODP2048     3u
+#define LZP_GROUP_MODP3072     4u
+#define LZP_GROUP_MODP4096     5u
+#define LZP_GROUP_COUNT        6u
 
 /* =============================================================================
  * Completion record

@@ -75,6 +75,9 @@ module lzp_tb_top
   input  logic                     skey_valid_i,
   input  logic [SlotWidth-1:0]     skey_slot_i,
   input  logic [RingWidth-1:0]     skey_ring_i,
+  input  logic [2:0]               skey_kind_i,
+  input  logic [BindingWidth-1:0]  skey_binding_i,
+  input  logic [KeySpanWidth-1:0]  skey_span_i,
   input  logic [WordWidth-1:0]     skey_data_i,
   input  logic                     skey_last_i,
   output logic                     skey_ready_o,
@@ -176,6 +179,9 @@ module lzp_tb_top
     skey_req.ring = skey_ring_i;
     skey_req.data = skey_data_i;
     skey_req.last = skey_last_i;
+    skey_req.meta.kind    = lzp_key_kind_e'(skey_kind_i);
+    skey_req.meta.binding = skey_binding_i;
+    skey_req.meta.span    = skey_span_i;
   end
 
   assign skey_rsp_status_o = skey_status;

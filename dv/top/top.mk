@@ -223,6 +223,30 @@ test-const-p521:
 	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_P521)
 
 # ---------------------------------------------------------------------------
+# Key objects: RSA and FFDH at their longer lengths
+# ---------------------------------------------------------------------------
+
+# test-top-long-key runs the long-key list (RSA from 2,048 bits up, FFDH at
+# 3,072 and 4,096 bits), whose cases take up to about 25 M cycles each. The
+# short RSA and FFDH cases are in the default list. test-const-keys runs the
+# equal-count sets of RSA-2048 CRT, RSA-2048 private and FFDH-2048 at
+# CONST_JOBS keys and inputs each, outside CI. A set that the testbench lacks
+# fails the run.
+CONST_KEYS := const_rsa_crt_2048 const_rsa_priv_2048 const_ffdh_2048
+
+TOP_TESTS += test-top-long-key
+
+.PHONY: test-top-long-key test-const-keys
+
+test-top-long-key:
+	+@$(TOP_LOCKED_BUILD)
+	@TOP_JOBS=$(TOP_JOBS) bash $(TOP_DIR)/run_top.sh $(TOP_BIN) long-key $(TOP_KNOWN) $(TOP_OBJ)
+
+test-const-keys:
+	+@$(TOP_LOCKED_BUILD)
+	@$(CONST_RUN) $(CONST_JOBS) $(CONST_SLICES) $(CONST_KEYS)
+
+# ---------------------------------------------------------------------------
 # Simulation speed
 # ---------------------------------------------------------------------------
 

@@ -182,19 +182,33 @@ bool Model::slot_readable(int ring, int slot) const {
   return slots[slot].state == SlotState::Valid && slots[slot].owner == ring;
 }
 
-bool Model::key_commit(int ring, int slot, const Bn& key, bool scrub_done) {
-  if (!scrub_done || !slot_writable(ring, slot)) return false;
+// an elliptic-curve job reads only an EC key bound to its own entry
+bool Model::ec_key_readable(int ring, int slot, int entry) const {
+  return slot_readable(ring, slot) && slots[slot].meta.kind == KindEc && slots[slot].meta.binding == entry;
+}
+
+bool Model::entry_bound(int entry) const {
+  for (const auto& slot : slots)
+    if (slot.state == SlotState::Valid && slot.meta.kind == KindEc && slot.meta.binding == entry) return true;
+  return false;
+}
+
+// metadata is stored as written, only a kind that does not exist is refused
+bool Model::key_commit(int ring, int slot, const Bn& key, const KeyMeta& meta, bool scrub_done) {
+  if (!scrub_done || !slot_writable(ring, slot) || meta.kind >= NumKeyKinds) return false;
   slots[slot].state = SlotState::Valid;
   slots[slot].owner = ring;
   slots[slot].key   = key;
+  slots[slot].meta  = meta;
   return true;
 }
 
-SkeyStatus Model::secure_load(int ring, int slot, const Bn& key) {
-  if (!slot_writable(ring, slot)) return SkeyRefused;
+SkeyStatus Model::secure_load(int ring, int slot, const Bn& key, const KeyMeta& meta) {
+  if (!slot_writable(ring, slot) || meta.kind >= NumKeyKinds) return SkeyRefused;
   slots[slot].state = SlotState::Valid;
   slots[slot].owner = ring;
   slots[slot].key   = key;
+  slots[slot].meta  = meta;
   return SkeyOk;
 }
 
@@ -209,6 +223,7 @@ SkeyStatus Model::secure_load_overrun(int ring, int slot) {
 void Model::zeroize(int slot) {
   slots[slot].state = SlotState::Scrubbing;
   slots[slot].key   = Bn();
+  slots[slot].meta  = KeyMeta{};
 }
 
 bool doorbell_accepted(int log2size, uint16_t prod, uint16_t cons, uint16_t value) {
@@ -290,6 +305,7 @@ Expected Model::execute(int ring, const Descriptor& desc, const MemoryReader& re
   rings[ring].cons++;
 
   if (long_path && (desc.opcode == OpModexpPub || desc.opcode == OpModexp)) return modexp(ring, desc, read);
+  if (long_path && desc.opcode >= OpRsaPriv && desc.opcode <= OpFfdh) return long_key(ring, desc, read);
 
   switch (desc.opcode) {
     case OpCurveLoad:
@@ -355,6 +371,12 @@ Expected Model::curve_load(int ring, const Descriptor& desc, const MemoryReader&
     expected.cycles = 0;
     return expected;
   }
+  if (entry_bound(desc.curve)) {
+    expected.status = StCurveError;
+    expected.note = "a valid EC key is bound to the entry";
+    expected.cycles = 0;
+    return expected;
+  }
   // a permitted load writes into the entry, so a failed check leaves it invalid
   curves[desc.curve].valid = false;
   std::string reason;
@@ -395,7 +417,7 @@ Expected Model::point_mul(int ring, const Descriptor& desc, const MemoryReader& 
   expected.entropy_words = 0;
   Bn scalar;
   if (desc.flags & FlagKeyInSlot) {
-    if (desc.key_slot >= NumSlots || !slot_readable(ring, desc.key_slot) || !(slots[desc.key_slot].key < curve.n)) {
+    if (desc.key_slot >= NumSlots || !ec_key_readable(ring, desc.key_slot, desc.curve) || !(slots[desc.key_slot].key < curve.n)) {
       expected.status = StKeyError;
       return expected;
     }
@@ -447,7 +469,7 @@ Expected Model::ecdh(int ring, const Descriptor& desc, const MemoryReader& read)
   int F = curve.field_bytes;
 
   expected.entropy_words = 0;
-  if (desc.key_slot >= NumSlots || !slot_readable(ring, desc.key_slot) || !(slots[desc.key_slot].key < curve.n)) {
+  if (desc.key_slot >= NumSlots || !ec_key_readable(ring, desc.key_slot, desc.curve) || !(slots[desc.key_slot].key < curve.n)) {
     expected.status = StKeyError;
     return expected;
   }
@@ -513,6 +535,7 @@ Expected Model::keygen(int ring, const Descriptor& desc) {
   slots[desc.key_slot].state = SlotState::Valid;
   slots[desc.key_slot].owner = ring;
   slots[desc.key_slot].key = key;
+  slots[desc.key_slot].meta = KeyMeta::ec(desc.curve);
   auto x = result.x.bytes(F, out_big);
   auto y = result.y.bytes(F, out_big);
   x.insert(x.end(), y.begin(), y.end());
@@ -528,7 +551,7 @@ Expected Model::sign(int ring, const Descriptor& desc, const MemoryReader& read)
   bool out_big = desc.flags & FlagOutBig;
   int S = curve.scalar_bytes;
   expected.entropy_words = 0;
-  if (desc.key_slot >= NumSlots || !slot_readable(ring, desc.key_slot) || slots[desc.key_slot].key.is_zero() ||
+  if (desc.key_slot >= NumSlots || !ec_key_readable(ring, desc.key_slot, desc.curve) || slots[desc.key_slot].key.is_zero() ||
       !(slots[desc.key_slot].key < curve.n)) {
     expected.status = StKeyError;
     return expected;
@@ -615,7 +638,7 @@ Expected Model::x25519(int ring, const Descriptor& desc, const MemoryReader& rea
   bool out_big = desc.flags & FlagOutBig;
   expected.entropy_words = 0;
   if (desc.flags & FlagKeyInSlot) {
-    if (desc.key_slot >= NumSlots || !slot_readable(ring, desc.key_slot)) {
+    if (desc.key_slot >= NumSlots || !ec_key_readable(ring, desc.key_slot, desc.curve)) {
       expected.status = StKeyError;
       return expected;
     }

@@ -39,6 +39,11 @@ enum Opcode : uint8_t {
   // long-integer programs (section 12)
   OpModexpPub = 0x09,
   OpModexp    = 0x0A,
+  // key-object programs of the second long-integer stage
+  OpRsaPriv    = 0x0B,
+  OpRsaCrt     = 0x0C,
+  OpFfdhKeygen = 0x0D,
+  OpFfdh       = 0x0E,
 };
 
 enum Status : uint8_t {
@@ -70,6 +75,7 @@ constexpr uint8_t FlagInBig     = 1u << 1;
 constexpr uint8_t FlagOutBig    = 1u << 2;
 constexpr uint8_t FlagKeyInSlot = 1u << 3;
 constexpr uint8_t FlagPrime     = 1u << 4;  // long-integer opcodes only
+constexpr uint8_t FlagFullCheck = 1u << 5;  // FFDH only
 
 // VERSION of a build with the first long-integer stage (section 12)
 constexpr uint32_t VersionLongValue = 0x00010100;
@@ -130,10 +136,35 @@ class EntropyStream {
 
 enum class SlotState { Empty, Loading, Valid, Scrubbing };
 
+// slot metadata kinds (section 9)
+enum KeyKind : int { KindEc = 0, KindRsaCrt = 1, KindRsaPriv = 2, KindFfdh = 3, KindCont = 4 };
+constexpr int NumKeyKinds = 5;
+
+// kind, binding and span written with a key
+struct KeyMeta {
+  int kind = KindEc;
+  int binding = 0;
+  int span = 0;
+
+  static KeyMeta ec(int entry) { return KeyMeta{KindEc, entry, 1}; }
+  static KeyMeta cont(int head) { return KeyMeta{KindCont, head, 0}; }
+  static KeyMeta head(int kind, int binding, int span) { return KeyMeta{kind, binding, span}; }
+
+  // KEY_CMD bits [14:12], [21:16] and [28:24]
+  uint32_t key_cmd_bits() const {
+    return (static_cast<uint32_t>(kind & 0x7) << 12) | (static_cast<uint32_t>(binding & 0x3F) << 16) |
+           (static_cast<uint32_t>(span & 0x1F) << 24);
+  }
+  bool operator==(const KeyMeta& other) const {
+    return kind == other.kind && binding == other.binding && span == other.span;
+  }
+};
+
 struct Slot {
   SlotState state = SlotState::Empty;
   int owner = 0;
   Bn key;
+  KeyMeta meta{};
 };
 
 struct CurveEntry {
@@ -190,8 +221,8 @@ class Model {
   uint16_t curve_valid_mask() const;
 
   // keys
-  bool key_commit(int ring, int slot, const Bn& key, bool scrub_done);
-  SkeyStatus secure_load(int ring, int slot, const Bn& key);
+  bool key_commit(int ring, int slot, const Bn& key, const KeyMeta& meta, bool scrub_done);
+  SkeyStatus secure_load(int ring, int slot, const Bn& key, const KeyMeta& meta);
   SkeyStatus secure_load_overrun(int ring, int slot);
   void zeroize(int slot);
   bool fault_zeroize(int ring, int slot);
@@ -219,6 +250,8 @@ class Model {
 
  private:
   bool slot_readable(int ring, int slot) const;
+  bool ec_key_readable(int ring, int slot, int entry) const;
+  bool entry_bound(int entry) const;
   bool slot_writable(int ring, int slot) const;
   int field_draw_words(const Curve& curve);
   Expected keygen(int ring, const Descriptor& desc);
@@ -229,7 +262,8 @@ class Model {
   Expected point_mul(int ring, const Descriptor& desc, const MemoryReader& read);
   Expected ecdh(int ring, const Descriptor& desc, const MemoryReader& read);
   Expected validate(const Descriptor& desc, const MemoryReader& read);
-  Expected modexp(int ring, const Descriptor& desc, const MemoryReader& read);  // modexp.cpp
+  Expected modexp(int ring, const Descriptor& desc, const MemoryReader& read);    // modexp.cpp
+  Expected long_key(int ring, const Descriptor& desc, const MemoryReader& read);  // longkey.cpp
 };
 
 // Doorbell rule: PROD stays or moves forward and at most 2^SIZE descriptors

@@ -224,15 +224,16 @@ void Bench::wait_scrub_done(uint64_t limit) {
   scrub_done = true;
 }
 
-int Bench::key_window(int ring, int slot, const Bn& key) {
+int Bench::key_window(int ring, int slot, const Bn& key, const lzp::KeyMeta& meta) {
   auto bytes = key.bytes(72, false);
   for (int word = 0; word < lzp::KeyWords; ++word) {
     uint32_t value = 0;
     std::memcpy(&value, &bytes[4 * word], 4);
     if (write(reg::KeyData + 4 * word, value) != lzp::RespOkay) fail("KEY_DATA write refused");
   }
-  bool accepted = model.key_commit(ring, slot, key, scrub_done);
-  int response = write(reg::KeyCmd, (static_cast<uint32_t>(ring) << 8) | static_cast<uint32_t>(slot));
+  bool accepted = model.key_commit(ring, slot, key, meta, scrub_done);
+  int response = write(reg::KeyCmd, meta.key_cmd_bits() | (static_cast<uint32_t>(ring) << 8) |
+                                        static_cast<uint32_t>(slot));
   int expected = accepted ? lzp::RespOkay : lzp::RespSlvErr;
   if (response != expected)
     fail("KEY_CMD ring " + std::to_string(ring) + " slot " + std::to_string(slot) + ": response " +
@@ -241,13 +242,14 @@ int Bench::key_window(int ring, int slot, const Bn& key) {
   return response;
 }
 
-int Bench::secure_load(int ring, int slot, const Bn& key, uint64_t limit) {
+int Bench::secure_load(int ring, int slot, const Bn& key, const lzp::KeyMeta& meta, uint64_t limit) {
   auto bytes = key.bytes(72, false);
   KeyLoad load{};
   load.slot = slot;
   load.ring = ring;
+  load.meta = meta;
   for (int beat = 0; beat < lzp::KeyBeats; ++beat) std::memcpy(&load.beats[beat], &bytes[8 * beat], 8);
-  lzp::SkeyStatus expected = model.secure_load(ring, slot, key);
+  lzp::SkeyStatus expected = model.secure_load(ring, slot, key, meta);
   skey.start(load);
   wait_until([&] { return !skey.busy(); }, limit,
              "secure key port response for slot " + std::to_string(slot));

@@ -121,8 +121,8 @@ class Bench {
 
   // boot, keys and curves
   void wait_scrub_done(uint64_t limit = 256);
-  int key_window(int ring, int slot, const Bn& key);
-  int secure_load(int ring, int slot, const Bn& key, uint64_t limit = 20000);
+  int key_window(int ring, int slot, const Bn& key, const lzp::KeyMeta& meta);
+  int secure_load(int ring, int slot, const Bn& key, const lzp::KeyMeta& meta, uint64_t limit = 20000);
   void check_slot_registers(const std::string& what);
   void wait_slot_scrubbed(int slot, uint64_t limit = 20000);
 

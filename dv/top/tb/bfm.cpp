@@ -552,6 +552,12 @@ void SecureKeyPort::drive(Dut* dut) {
   dut->skey_valid_i = valid_;
   dut->skey_slot_i  = load_.slot;
   dut->skey_ring_i  = load_.ring;
+  // Beats after the first carry the inverted metadata, which the port must
+  // ignore.
+  uint32_t flip = beat_ > 0 ? ~0u : 0u;
+  dut->skey_kind_i    = (load_.meta.kind ^ flip) & 0x7;
+  dut->skey_binding_i = (load_.meta.binding ^ flip) & 0x3F;
+  dut->skey_span_i    = (load_.meta.span ^ flip) & 0x1F;
   // beats past the ninth carry a filler pattern
   dut->skey_data_i  = !sending ? 0 : beat_ < lzp::KeyBeats ? load_.beats[beat_] : 0x5A5A5A5A5A5A5A5Aull;
   dut->skey_last_i  = beat_ == load_.last_beat;

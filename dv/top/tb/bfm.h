@@ -325,6 +325,7 @@ class EntropySource {
 struct KeyLoad {
   int slot;
   int ring;
+  lzp::KeyMeta meta = lzp::KeyMeta::ec(0);  // on the first beat, inverted on later ones
   std::array<uint64_t, lzp::KeyBeats> beats;
   int count = lzp::KeyBeats;            // beats sent
   int last_beat = lzp::KeyBeats - 1;    // beat carrying last, none when >= count

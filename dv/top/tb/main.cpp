@@ -62,8 +62,8 @@ int main(int argc, char** argv) {
   std::string list = plusarg(context.get(), "list");
   if (!list.empty()) {
     for (const auto& entry : tb::registry()) {
-      static const char* const names[] = {"default", "long", "fault", "fault-long", "const", "long-int",
-                                          "long-int-const"};
+      static const char* const names[] = {"default",  "long",     "fault",         "fault-long", "const",
+                                          "long-int", "long-int-const", "long-key", "long-key-const"};
       if (list == names[static_cast<int>(entry.second.group)] || list == "all")
         std::printf("%s\n", entry.first.c_str());
     }

@@ -16,8 +16,10 @@ namespace tb {
 // default cases run in CI, long ones in test-top-long, fault cases in the
 // build with the fault injector, constant-count ones in the test-const targets,
 // and the long-integer cases (section 12 of the interface specification) in
-// test-top-long-int, with their constant-count pairs
-enum class Group { Default, Long, Fault, FaultLong, Const, LongInt, LongIntConst };
+// test-top-long-int, with their constant-count pairs, and the long-key cases
+// (RSA and FFDH at their longer lengths) in test-top-long-key, with their
+// equal-count sets in test-const-keys
+enum class Group { Default, Long, Fault, FaultLong, Const, LongInt, LongIntConst, LongKey, LongKeyConst };
 
 struct TestCase {
   std::function<void(Bench&)> body;
@@ -58,6 +60,11 @@ struct Register {
 #define LZP_LONG_INT_TEST(name, seed) \
   static void test_##name(Bench& bench); \
   static Register register_##name(#name, seed, Group::LongInt, test_##name); \
+  static void test_##name(Bench& bench)
+
+#define LZP_LONG_KEY_TEST(name, seed) \
+  static void test_##name(Bench& bench); \
+  static Register register_##name(#name, seed, Group::LongKey, test_##name); \
   static void test_##name(Bench& bench)
 
 }  // namespace tb

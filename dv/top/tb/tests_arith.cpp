@@ -563,7 +563,7 @@ void scalar_edges(Bench& bench, const char* name, int parts, const std::set<int>
   if (parts & EdgeSlot) {
     for (int i : {0, 1, 2, 4, 5, 6}) {
       if (!picks.count(i)) continue;
-      bench.key_window(0, 6, scalars[i]);
+      bench.key_window(0, 6, scalars[i], lzp::KeyMeta::ec(0));
       uint64_t out = bench.alloc(2 * F);
       JobResult result;
       std::string label = prefix + "POINT_MUL slot k = " + names[i];
@@ -580,7 +580,7 @@ void scalar_edges(Bench& bench, const char* name, int parts, const std::set<int>
       uint64_t peer_in = place_point(bench, curve, peer, false, 0);
       for (int i : {0, 1, 4, 5, 6}) {
         if (!picks.count(i)) continue;
-        bench.key_window(0, 7, scalars[i]);
+        bench.key_window(0, 7, scalars[i], lzp::KeyMeta::ec(0));
         uint64_t out = bench.alloc(F);
         JobResult result;
         std::string label = prefix + (cofactor ? "cofactor" : "plain") + " ECDH d = " + names[i];
@@ -595,7 +595,7 @@ void scalar_edges(Bench& bench, const char* name, int parts, const std::set<int>
     uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
     for (int i : {0, 1, 2, 4, 5, 6}) {
       if (!picks.count(i)) continue;
-      bench.key_window(0, 8, scalars[i]);
+      bench.key_window(0, 8, scalars[i], lzp::KeyMeta::ec(0));
       uint64_t out = bench.alloc(2 * curve.scalar_bytes);
       JobResult result;
       std::string label = prefix + "SIGN d = " + names[i];
@@ -711,7 +711,7 @@ void x25519_case(Bench& bench, int entry, const std::vector<uint8_t>& scalar, co
   uint64_t u_address = place_bytes(bench, u, 3);
   uint64_t scalar_address = 0;
   if (slot >= 0)
-    bench.key_window(0, slot, Bn::from_bytes(scalar.data(), 32, false));
+    bench.key_window(0, slot, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(0));
   else
     scalar_address = place_bytes(bench, scalar, 5);
   uint64_t out = bench.alloc(32, 1);
@@ -751,7 +751,7 @@ void keygen_figure(Bench& bench, const lzp::Curve& curve) {
 
 void ecdh_figure(Bench& bench, const lzp::Curve& curve) {
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 21, key);
+  bench.key_window(0, 21, key, lzp::KeyMeta::ec(0));
   lzp::Point peer = subgroup_point(bench, curve);
   uint64_t in = place_point(bench, curve, peer, false, 0);
   uint64_t out = bench.alloc(curve.field_bytes);
@@ -768,7 +768,7 @@ void sign_verify_figure(Bench& bench, const lzp::Curve& curve, bool sign, bool v
   uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
   Bn r, s;
   if (sign) {
-    bench.key_window(0, 22, key);
+    bench.key_window(0, 22, key, lzp::KeyMeta::ec(0));
     uint64_t out = bench.alloc(2 * curve.scalar_bytes);
     bench.step(50);
     auto result = bench.run(0, sign_job(0, 22, digest_address, out), 3000000);
@@ -971,7 +971,7 @@ LZP_TEST(scalar_check_order, 1016) {
     uint64_t off_in = place_point(bench, curve, off, false, 0);
     uint64_t outside_in = place_point(bench, curve, outside, false, 0);
     uint64_t out = bench.alloc(2 * F);
-    bench.key_window(0, 6, curve.n);
+    bench.key_window(0, 6, curve.n, lzp::KeyMeta::ec(0));
     std::string prefix = curve.name + " ";
 
     run_noted(bench, 0, point_mul(0, off_in, place_scalar(bench, curve, curve.n, false, 0), out, 0),
@@ -1279,7 +1279,7 @@ LZP_TEST(curve_x233_k159_point_mul, 1041) {
     uint64_t in = place_point(bench, curve, point, big, i);
     uint64_t scalar_address = 0;
     if (i == 3) {
-      bench.key_window(0, 9, scalar);
+      bench.key_window(0, 9, scalar, lzp::KeyMeta::ec(5));
       flags |= lzp::FlagKeyInSlot;
     } else {
       scalar_address = place_scalar(bench, curve, scalar, big, 2 * i);
@@ -1292,7 +1292,7 @@ LZP_TEST(curve_x233_k159_point_mul, 1041) {
   }
 
   Bn key = random_scalar(bench, n);
-  bench.key_window(0, 10, key);
+  bench.key_window(0, 10, key, lzp::KeyMeta::ec(5));
   lzp::Point peer = group_point(bench, curve);
   uint64_t out = bench.alloc(F);
   JobResult result;

@@ -40,7 +40,7 @@ void keygen_flow(Bench& bench, const char* name) {
   }
 
   // a slot owned by another ring is refused
-  bench.key_window(5, 30, random_scalar(bench, curve.n));
+  bench.key_window(5, 30, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
   bench.run(0, keygen(0, 30, bench.alloc(2 * F), 0));
   bench.check_slot_registers("after refused KEYGEN");
 }
@@ -51,7 +51,7 @@ void sign_verify_flow(Bench& bench, const char* name) {
   int S = curve.scalar_bytes;
   Bn key = random_scalar(bench, curve.n);
   lzp::Point public_key = curve.mul(key, curve.generator());
-  bench.key_window(0, 9, key);
+  bench.key_window(0, 9, key, lzp::KeyMeta::ec(0));
 
   for (int i = 0; i < 3; ++i) {
     bool big = i % 2;
@@ -152,7 +152,7 @@ LZP_TEST(sign_zero_s_redraw, 705) {
   BN_mod_mul(key.get(), digest.get(), inverse.get(), curve.n.get(), context);
   BN_sub(key.get(), curve.n.get(), key.get());
   BN_CTX_free(context);
-  bench.key_window(0, 4, key);
+  bench.key_window(0, 4, key, lzp::KeyMeta::ec(0));
 
   uint64_t out = bench.alloc(2 * curve.scalar_bytes);
   bench.submit(0, sign(0, 4, place_scalar(bench, curve, digest, false, 0), out, 0));
@@ -177,7 +177,7 @@ struct SignRun {
 static SignRun signed_digest(Bench& bench, const lzp::Curve& curve, const char* name) {
   SignRun run;
   run.key = random_scalar(bench, curve.n);
-  bench.key_window(0, 2, run.key);
+  bench.key_window(0, 2, run.key, lzp::KeyMeta::ec(0));
   run.digest = random_digest(bench, curve);
   run.digest_address = place_scalar(bench, curve, run.digest, false, 0);
   run.out = bench.alloc(2 * curve.scalar_bytes);

@@ -118,7 +118,7 @@ class FaultFlow {
     if (uses_slot_) {
       const lzp::Slot& slot = bench_.model.slots[KeySlot];
       if (slot.state == lzp::SlotState::Scrubbing) bench_.wait_slot_scrubbed(KeySlot);
-      bench_.key_window(0, KeySlot, slot_key());
+      bench_.key_window(0, KeySlot, slot_key(), lzp::KeyMeta::ec(0));
     }
     out_ = bench_.alloc(out_bytes(), 5);
     bench_.memory.write(out_, std::vector<uint8_t>(out_bytes(), Fill));
@@ -240,7 +240,7 @@ void fault_keygen_foreign_slot(Bench& bench) {
   bench.load_curve(Intruder, 0, curve);
 
   Bn owner_key = random_scalar(bench, curve.n);
-  bench.key_window(Owner, KeySlot, owner_key);
+  bench.key_window(Owner, KeySlot, owner_key, lzp::KeyMeta::ec(0));
   uint64_t out = bench.alloc(2 * curve.field_bytes, 5);
 
   // a clean KEYGEN gives the number of events and is refused at the write

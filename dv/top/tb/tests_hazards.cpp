@@ -172,7 +172,7 @@ class StoreSweep {
     digest_ = random_digest(bench_, curve_);
     digest_address_ = place_scalar(bench_, curve_, digest_, false, 0);
     other_key_ = random_scalar(bench_, curve_.n);
-    bench_.key_window(Ring, Other, other_key_);
+    bench_.key_window(Ring, Other, other_key_, lzp::KeyMeta::ec(0));
     calibrate();
   }
 
@@ -203,7 +203,7 @@ class StoreSweep {
         recover(bench_, Ring, 4, log_from);
         bench_.memory.write_latency = 40;
         bench_.memory.w_stall = w_stall_;
-        bench_.key_window(Ring, Other, other_key_);
+        bench_.key_window(Ring, Other, other_key_, lzp::KeyMeta::ec(0));
       }
     }
   }
@@ -212,7 +212,7 @@ class StoreSweep {
   // changes nothing.
   void other_slot(const StorePoint& point) {
     std::string label = name() + " with slot 20 zeroized " + point.label();
-    bench_.key_window(Ring, Target, random_scalar(bench_, curve_.n));
+    bench_.key_window(Ring, Target, random_scalar(bench_, curve_.n), lzp::KeyMeta::ec(0));
     uint64_t out = bench_.alloc(result_bytes(), misalign());
     size_t log_from = bench_.memory.write_log.size();
     size_t beat_from = bench_.memory.write_beats.size();
@@ -362,7 +362,7 @@ class StoreSweep {
   void run(const StorePoint& point) {
     std::string label = name() + " zeroized " + point.label();
     Bn key = random_scalar(bench_, curve_.n);
-    bench_.key_window(Ring, Target, key);
+    bench_.key_window(Ring, Target, key, lzp::KeyMeta::ec(0));
     uint64_t out = bench_.alloc(result_bytes(), misalign());
     size_t log_from = bench_.memory.write_log.size();
     size_t beat_from = bench_.memory.write_beats.size();
@@ -533,7 +533,7 @@ class DrawJobs {
     if (entry.state == lzp::SlotState::Scrubbing) bench_.wait_slot_scrubbed(KeySlot);
     if (entry.state != lzp::SlotState::Valid) {
       key_ = random_scalar(bench_, curve_.n);
-      bench_.key_window(Ring, KeySlot, key_);
+      bench_.key_window(Ring, KeySlot, key_, lzp::KeyMeta::ec(0));
     }
     if (bench_.model.slots[KeygenSlot].state == lzp::SlotState::Scrubbing) bench_.wait_slot_scrubbed(KeygenSlot);
   }
@@ -917,7 +917,7 @@ class LoadInUse {
     peer_ = subgroup_point(bench_, curve_);
     peer_address_ = place_point(bench_, curve_, peer_, false, 0);
     other_key_ = random_scalar(bench_, curve_.n);
-    bench_.key_window(Ring, Other, other_key_);
+    bench_.key_window(Ring, Other, other_key_, lzp::KeyMeta::ec(0));
   }
 
   // each edge is judged on its own, and a failed one is recovered from
@@ -978,7 +978,7 @@ class LoadInUse {
 
     // the job on the old key
     Bn old_key = random_scalar(bench_, curve_.n);
-    bench_.key_window(Ring, Target, old_key);
+    bench_.key_window(Ring, Target, old_key, lzp::KeyMeta::ec(0));
     uint64_t out = bench_.alloc(curve_.field_bytes, 13);
     size_t log_from = bench_.memory.write_log.size();
     size_t beat_from = bench_.memory.write_beats.size();
@@ -1135,7 +1135,7 @@ class LoadInUse {
     for (int cycle = 0; cycle < 2000 && bench_.skey.busy(); ++cycle) bench_.step();
     if (bench_.skey.busy()) bench_.skey.reset();
     recover(bench_, Ring, 4, log_from);
-    bench_.key_window(Ring, Other, other_key_);
+    bench_.key_window(Ring, Other, other_key_, lzp::KeyMeta::ec(0));
   }
 
   Bench& bench_;

@@ -179,7 +179,7 @@ struct Signed {
 Signed make_signature(Bench& bench, const lzp::Curve& curve, int entry, int slot) {
   int S = curve.scalar_bytes;
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, slot, key);
+  bench.key_window(0, slot, key, lzp::KeyMeta::ec(0));
   bench.secrets.push_back(key);
   Bn digest = random_digest(bench, curve);
   uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);
@@ -263,7 +263,7 @@ LZP_TEST(inflight_other_programs, 2105) {
     int F = curve.field_bytes;
     int S = curve.scalar_bytes;
     Bn key = random_scalar(bench, curve.n);
-    bench.key_window(0, 20 + entry, key);
+    bench.key_window(0, 20 + entry, key, lzp::KeyMeta::ec(entry));
     bench.secrets.push_back(key);
     auto point = point_bytes(curve, subgroup_point(bench, curve), false);
     auto scalar = random_scalar(bench, curve.n).bytes(S, false);

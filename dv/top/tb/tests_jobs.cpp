@@ -39,7 +39,7 @@ void point_mul_random(Bench& bench, const char* name, int iterations) {
     uint64_t in = place_point(bench, curve, point, in_big, static_cast<int>(bench.random.below(16)));
     uint64_t scalar_address = 0;
     if (in_slot) {
-      bench.key_window(0, 12, scalar);
+      bench.key_window(0, 12, scalar, lzp::KeyMeta::ec(3));
       flags |= lzp::FlagKeyInSlot;
     } else {
       scalar_address = place_scalar(bench, curve, scalar, in_big, static_cast<int>(bench.random.below(16)));
@@ -60,9 +60,9 @@ void ecdh_random(Bench& bench, const char* name, bool cofactor, int iterations) 
     int slot = 30 + i;
     Bn key = random_scalar(bench, curve.n);
     if (i % 2)
-      bench.secure_load(0, slot, key);
+      bench.secure_load(0, slot, key, lzp::KeyMeta::ec(1));
     else
-      bench.key_window(0, slot, key);
+      bench.key_window(0, slot, key, lzp::KeyMeta::ec(1));
 
     // plain mode gets subgroup points, cofactor mode any point of the group
     lzp::Point peer = cofactor ? group_point(bench, curve) : subgroup_point(bench, curve);
@@ -121,7 +121,7 @@ void constant_time(Bench& bench, int count) {
     isolated_mul.port.push_back(result.port_cycles());
     isolated_mul.record.push_back(result.record.cycles);
 
-    bench.key_window(0, 2, job.first);
+    bench.key_window(0, 2, job.first, lzp::KeyMeta::ec(0));
     out = bench.alloc(F);
     result = bench.run(0, ecdh(0, in, out, lzp::FlagCofactor, 2));
     check_ecdh(bench, curve, result, job.first, job.second, true, out, false);
@@ -153,12 +153,12 @@ void constant_time(Bench& bench, int count) {
         outs.push_back(bench.alloc(2 * F));
         bench.submit(1, point_mul(0, in, scalar, outs.back(), 0));
       } else {
-        bench.key_window(1, slot, job.first);
+        bench.key_window(1, slot, job.first, lzp::KeyMeta::ec(0));
         outs.push_back(bench.alloc(F));
         bench.submit(1, ecdh(0, in, outs.back(), lzp::FlagCofactor, slot));
       }
     }
-    for (int i = 0; i < 4; ++i) bench.key_window(2, 40 + i, random_scalar(bench, curve.n));
+    for (int i = 0; i < 4; ++i) bench.key_window(2, 40 + i, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
     lzp::Descriptor other;
     other.opcode = 0x7E;
     bench.submit(2, other);
@@ -261,7 +261,7 @@ LZP_TEST(curve_load_no_perm, 203) {
   // a refused load leaves the loaded entry as it was
   bench.load_curve(3, 2, k283, lzp::StCurveError);
   Bn key = random_scalar(bench, k163.n);
-  bench.key_window(3, 4, key);
+  bench.key_window(3, 4, key, lzp::KeyMeta::ec(2));
   lzp::Point point = subgroup_point(bench, k163);
   uint64_t in = place_point(bench, k163, point, false, 0);
   uint64_t out = bench.alloc(2 * k163.field_bytes);
@@ -320,7 +320,7 @@ LZP_TEST(desc_bad_fields, 207) {
 
   // unknown and reserved opcodes, long-integer opcodes with zero lengths,
   // entries that are empty or out of range, the wrong field type
-  for (uint8_t opcode : {0x00, 0x09, 0x0A, 0x0B, 0x0E, 0x80, 0xFF}) {
+  for (uint8_t opcode : {0x00, 0x09, 0x0A, 0x0F, 0x10, 0x80, 0xFF}) {
     lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
     desc.opcode = opcode;
     bench.run(0, desc);
@@ -392,7 +392,7 @@ LZP_TEST(x25519_random, 313) {
     desc.in[0] = place_bytes(bench, u, i);
     desc.out[0] = bench.alloc(32, 3 * i);
     if (i % 2) {
-      bench.key_window(0, 14, Bn::from_bytes(scalar.data(), 32, false));
+      bench.key_window(0, 14, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(0));
       desc.flags = lzp::FlagKeyInSlot;
       desc.key_slot = 14;
     } else {
@@ -457,7 +457,7 @@ LZP_TEST(pmul_scalar_edges, 307) {
     // the same values as slot keys, for POINT_MUL and ECDH
     uint64_t in = place_point(bench, curve, point, false, 0);
     for (const Bn& key : scalars) {
-      bench.key_window(0, 6, key);
+      bench.key_window(0, 6, key, lzp::KeyMeta::ec(0));
       uint64_t out = bench.alloc(2 * curve.field_bytes);
       auto result = bench.run(0, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 6));
       if (key < curve.n) check_point_mul(bench, curve, result, key, point, out, false);
@@ -476,7 +476,7 @@ LZP_TEST(pmul_x_zero, 308) {
     uint64_t scalar = place_scalar(bench, curve, Bn(3), false, 0);
     uint64_t out = bench.alloc(2 * curve.field_bytes);
     bench.run(0, point_mul(0, in, scalar, out, 0));
-    bench.key_window(0, 5, random_scalar(bench, curve.n));
+    bench.key_window(0, 5, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
     bench.run(0, ecdh(0, in, out, lzp::FlagCofactor, 5));
     bench.run(0, ecdh(0, in, out, 0, 5));
   }
@@ -510,7 +510,7 @@ LZP_TEST(pmul_invalid_points, 309) {
       lzp::Point order4 = small_order_point(curve, 4, 11);
       auto result = bench.run(0, point_mul(0, place_point(bench, curve, order4, false, 0), scalar, out, 0));
       if (result.record.status != lzp::StPointInvalid) fail("order-4 point accepted by POINT_MUL");
-      bench.key_window(0, 6, random_scalar(bench, curve.n));
+      bench.key_window(0, 6, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
       bench.run(0, ecdh(0, place_point(bench, curve, order4, true, 3), out, lzp::FlagInBig | lzp::FlagCofactor, 6));
     }
   }
@@ -602,7 +602,7 @@ LZP_TEST(bus_result_error, 403) {
   int F = curve.field_bytes;
   lzp::Point point = subgroup_point(bench, curve);
   Bn scalar = random_scalar(bench, curve.n);
-  bench.key_window(0, 8, scalar);
+  bench.key_window(0, 8, scalar, lzp::KeyMeta::ec(0));
 
   for (int response : {lzp::RespSlvErr, lzp::RespDecErr}) {
     for (bool exchange : {false, true}) {
@@ -657,7 +657,7 @@ LZP_TEST(backpressure_all_channels, 404) {
     auto result = bench.run(6, point_mul(0, in, scalar_address, out, flags));
     check_point_mul(bench, curve, result, scalar, point, out, big);
 
-    bench.secure_load(6, 50 + i, scalar);
+    bench.secure_load(6, 50 + i, scalar, lzp::KeyMeta::ec(0));
     out = bench.alloc(F, 11);
     result = bench.run(6, ecdh(0, in, out, lzp::FlagCofactor | flags, 50 + i));
     check_ecdh(bench, curve, result, scalar, point, true, out, big);
@@ -700,7 +700,7 @@ LZP_TEST(key_zeroize_in_use, 406) {
 
   for (uint8_t opcode : {lzp::OpPointMul, lzp::OpEcdh}) {
     Bn key = random_scalar(bench, curve.n);
-    bench.key_window(0, 17, key);
+    bench.key_window(0, 17, key, lzp::KeyMeta::ec(0));
     lzp::Descriptor desc = opcode == lzp::OpPointMul ? point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 17)
                                                      : ecdh(0, in, out, lzp::FlagCofactor, 17);
     bench.submit(0, desc);
@@ -729,7 +729,7 @@ LZP_TEST(axi_port_rules, 407) {
   // every traffic class, with long latency so that transactions pile up
   lzp::Point point = group_point(bench, curve);
   Bn scalar = random_scalar(bench, curve.n);
-  bench.key_window(0, 3, scalar);
+  bench.key_window(0, 3, scalar, lzp::KeyMeta::ec(0));
   for (int i = 0; i < 3; ++i) {
     uint64_t in = place_point(bench, curve, point, i % 2, 5 * i);
     uint64_t scalar_address = place_scalar(bench, curve, scalar, i % 2, 3 * i);
@@ -753,7 +753,7 @@ LZP_TEST(random_mix, 408) {
   boot_with_curve(bench, curve);
   const int rings[] = {1, 2, 3};
   for (int i = 0; i < 3; ++i) bench.setup_ring(rings[i], 4, i);
-  for (int ring : rings) bench.key_window(ring, 40 + ring, random_scalar(bench, curve.n));
+  for (int ring : rings) bench.key_window(ring, 40 + ring, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
   int F = curve.field_bytes;
 
   struct Job {

@@ -24,7 +24,7 @@ LZP_TEST(key_window_back_to_back, 121) {
   // KEY_CMD in the cycle after the last word's response
   bench.axil.max_delay = 0;
   Bn first = random_scalar(bench, curve.n);
-  bench.key_window(2, 30, first);
+  bench.key_window(2, 30, first, lzp::KeyMeta::ec(0));
   uint64_t commit_done = bench.last_write_response_cycle();
 
   // a word written straight after the commit's response goes to the next
@@ -35,7 +35,7 @@ LZP_TEST(key_window_back_to_back, 121) {
     fail("KEY_DATA write after a commit waited " + std::to_string(bench.last_write_response_cycle() - commit_done) +
          " cycles");
   Bn second(word);
-  bool accepted = bench.model.key_commit(2, 31, second, true);
+  bool accepted = bench.model.key_commit(2, 31, second, lzp::KeyMeta::ec(0), true);
   if (!accepted) fail("harness: model refused the second commit");
   if (bench.write(reg::KeyCmd, 2u << 8 | 31u) != lzp::RespOkay) fail("second KEY_CMD not OKAY");
   bench.secrets.push_back(second);
@@ -63,7 +63,7 @@ LZP_TEST(key_slot_byte_range, 123) {
   uint64_t digest = place_scalar(bench, curve, random_digest(bench, curve), false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 4, key);
+  bench.key_window(0, 4, key, lzp::KeyMeta::ec(0));
 
   auto refused = [&](const lzp::Descriptor& desc, const std::string& what) {
     auto result = bench.run(0, desc);
@@ -93,8 +93,8 @@ LZP_TEST(key_slot_byte_range, 123) {
 
 LZP_TEST(key_secure_port_overrun, 122) {
   boot(bench);
-  bench.secure_load(4, 21, Bn(0x0123456789ABCDEFull));
-  bench.key_window(5, 22, Bn(0x00FEDCBA98765432ull));
+  bench.secure_load(4, 21, Bn(0x0123456789ABCDEFull), lzp::KeyMeta::ec(0));
+  bench.key_window(5, 22, Bn(0x00FEDCBA98765432ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("slots 21 and 22 loaded");
 
   auto overrun = [&](int ring, int slot, int count) {
@@ -127,7 +127,7 @@ LZP_TEST(key_secure_port_overrun, 122) {
   expected = bench.model.secure_load_overrun(4, 21);
   if (bench.skey.last().status != expected) fail("aborted overrun: status " + std::to_string(bench.skey.last().status));
   if (!bench.skey.busy()) fail("harness: the source sent its last beat before the response");
-  bench.key_window(5, 22, Bn(0x0011223344556677ull));
+  bench.key_window(5, 22, Bn(0x0011223344556677ull), lzp::KeyMeta::ec(0));
   bench.wait_until([&] { return !bench.skey.busy(); }, 5000, "end of the aborted overrun");
   bench.wait_slot_scrubbed(21);
   bench.check_slot_registers("after an aborted overrun");
@@ -135,7 +135,7 @@ LZP_TEST(key_secure_port_overrun, 122) {
 
   // the beat after the one with last starts a new load
   bench.skey.gap_chance = 0;
-  bench.secure_load(4, 21, Bn(0x7654321076543210ull));
+  bench.secure_load(4, 21, Bn(0x7654321076543210ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("load after the overrun");
 }
 

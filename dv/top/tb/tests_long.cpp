@@ -173,7 +173,7 @@ LZP_LONG_INT_TEST(modexp_header_version, 3001) {
 
   long_boot(bench);
   Bn m = random_modulus(bench, 2048);
-  for (int opcode : {0x00, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x10, 0x40, 0xFF}) {
+  for (int opcode : {0x00, 0x0F, 0x10, 0x11, 0x40, 0xFF}) {
     LongRequest request = long_request(static_cast<uint8_t>(opcode), FlagPrime, 2048, 17, word(2), m, word(65537),
                                        "opcode " + hex(opcode) + " with valid long operands");
     JobResult result = run_rule(bench, 0, request, lzp::StBadOpcode);
@@ -308,7 +308,7 @@ LZP_LONG_INT_TEST(modexp_check_order, 3004) {
     bench.memory.errors.push_back(ErrorRange{descriptor.in[0], descriptor.in[0] + 1, lzp::RespSlvErr, true, false});
   });
   bench.memory.errors.clear();
-  request = long_request(0x0C, 0, 1024, 1025, b, minus(m, 1), e, "opcode 0x0C, lengths 1024/1025, m even");
+  request = long_request(0x0F, 0, 1024, 1025, b, minus(m, 1), e, "opcode 0x0F, lengths 1024/1025, m even");
   run_rule(bench, 0, request, lzp::StBadOpcode);
 }
 
@@ -1034,7 +1034,7 @@ LZP_LONG_INT_TEST(modexp_ignored_fields, 3016) {
   long_boot(bench);
   Bn prime = random_prime(bench, 256);
   Bn key = random_bits(bench, 200);
-  bench.key_window(0, 5, key);
+  bench.key_window(0, 5, key, lzp::KeyMeta::ec(0));
   std::array<Place, 4> place = {Place::at(2), Place::at(13), Place::at(6), Place::at(10)};
   // MODEXP_PUB counts compare only for one exponent length and weight.
   Bn pub_exponent = random_exponent(bench, 256, false);
@@ -1393,7 +1393,7 @@ LZP_LONG_INT_TEST(modexp_model_selfcheck, 3019) {
       {OpModexpPub, FlagPrime, 512, 512, word(0), m2, word(1), lzp::StOk, "b = 0 MODEXP_PUB with PRIME"},
       {OpModexp, 0, 512, 300, word(1), m2, long_e, lzp::StOperandInvalid, "e = 2^300 under exp_bits 300"},
       {OpModexp, 0, 512, 301, word(1), m2, long_e, lzp::StOk, "e = 2^300 under exp_bits 301"},
-      {0x0B, 0, 512, 512, word(1), m2, word(1), lzp::StBadOpcode, "opcode 0x0B"},
+      {0x0F, 0, 512, 512, word(1), m2, word(1), lzp::StBadOpcode, "opcode 0x0F"},
   };
   for (const auto& rule : rules) {
     LongRequest request = long_request(rule.opcode, rule.flags, rule.mod_bits, rule.exp_bits, rule.b, rule.m, rule.e,
@@ -1586,7 +1586,7 @@ void constant_modexp(Bench& bench, bool prime) {
     LongSubmitted job = submit_long(bench, 1, request);
     bool traffic = i % 2 == 1;
     if (traffic) {
-      bench.key_window(2, 40, random_scalar(bench, word(1000003)));
+      bench.key_window(2, 40, random_scalar(bench, word(1000003)), lzp::KeyMeta::ec(0));
       bench.submit(2, cheap_job(static_cast<uint64_t>(i)));
     }
     JobResult result = bench.wait_job(1, limit);

@@ -88,9 +88,9 @@ LZP_TEST(model_selfcheck, 901) {
     fail("model POINT_MUL prediction on sect283k1");
 
   // secure-port and window ownership rules
-  if (model.secure_load(3, 9, Bn(5)) != lzp::SkeyOk || model.secure_load(4, 9, Bn(6)) != lzp::SkeyRefused ||
-      model.key_commit(4, 9, Bn(6), true) || !model.key_commit(3, 9, Bn(8), true) ||
-      model.key_commit(3, 10, Bn(8), false))
+  if (model.secure_load(3, 9, Bn(5), lzp::KeyMeta::ec(0)) != lzp::SkeyOk || model.secure_load(4, 9, Bn(6), lzp::KeyMeta::ec(0)) != lzp::SkeyRefused ||
+      model.key_commit(4, 9, Bn(6), lzp::KeyMeta::ec(0), true) || !model.key_commit(3, 9, Bn(8), lzp::KeyMeta::ec(0), true) ||
+      model.key_commit(3, 10, Bn(8), lzp::KeyMeta::ec(0), false))
     fail("model slot ownership rules");
   if (model.slot_owner_word(1) != 0x30 || model.slot_valid_mask() != (1ull << 9)) fail("model slot registers");
 }

@@ -219,18 +219,18 @@ LZP_TEST(key_commit_before_scrub, 103) {
   if (bench.skey.last().response_cycle <= last_not_done)
     fail("secure load answered while SCRUB_DONE still read zero");
   Bn key(0x1111222233334444ull);
-  bench.model.secure_load(0, 62, key);
+  bench.model.secure_load(0, 62, key, lzp::KeyMeta::ec(0));
 
   // slot 63 stays empty, a commit now is accepted
   bench.check_slot_registers("after scrub");
-  bench.key_window(5, 63, Bn(0x0123456789ABCDEFull));
+  bench.key_window(5, 63, Bn(0x0123456789ABCDEFull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after first commit");
 }
 
 LZP_TEST(reset_mid_traffic, 104) {
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
   boot_with_curve(bench, curve);
-  bench.key_window(0, 1, random_scalar(bench, curve.n));
+  bench.key_window(0, 1, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
 
   // a point multiplication and a secure load in flight
   lzp::Point point = subgroup_point(bench, curve);
@@ -272,7 +272,7 @@ LZP_TEST(reset_mid_traffic, 104) {
   bench.setup_ring(0);
   bench.load_curve(0, 0, curve);
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 1, key);
+  bench.key_window(0, 1, key, lzp::KeyMeta::ec(0));
   auto result = bench.run(0, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 1));
   check_point_mul(bench, curve, result, key, point, out, false);
 }
@@ -283,17 +283,17 @@ LZP_TEST(reset_mid_traffic, 104) {
 
 LZP_TEST(key_window_ownership, 110) {
   boot(bench);
-  bench.key_window(1, 10, Bn(0x1000000000000001ull));
+  bench.key_window(1, 10, Bn(0x1000000000000001ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("ring 1 owns slot 10");
 
   // another ring is refused and changes nothing
-  bench.key_window(2, 10, Bn(0x2000000000000002ull));
+  bench.key_window(2, 10, Bn(0x2000000000000002ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after refused commit");
 
   // the owner may overwrite
-  bench.key_window(1, 10, Bn(0x3000000000000003ull));
-  bench.key_window(15, 0, Bn(0x4000000000000004ull));
-  bench.key_window(7, 47, Bn(0x5000000000000005ull));
+  bench.key_window(1, 10, Bn(0x3000000000000003ull), lzp::KeyMeta::ec(0));
+  bench.key_window(15, 0, Bn(0x4000000000000004ull), lzp::KeyMeta::ec(0));
+  bench.key_window(7, 47, Bn(0x5000000000000005ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("three slots valid");
 
   // zeroize empties the slot, then any ring may take it
@@ -301,7 +301,7 @@ LZP_TEST(key_window_ownership, 110) {
   bench.write(reg::Zeroize, 10);
   bench.wait_slot_scrubbed(10);
   bench.check_slot_registers("after zeroize");
-  bench.key_window(2, 10, Bn(0x6000000000000006ull));
+  bench.key_window(2, 10, Bn(0x6000000000000006ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("ring 2 owns slot 10");
 
   // key data reads zero at every word
@@ -314,12 +314,12 @@ LZP_TEST(key_secure_port, 111) {
   boot(bench);
   bench.skey.gap_chance = 30;
   Bn first = random_scalar(bench, curve.n);
-  bench.secure_load(4, 20, first);
+  bench.secure_load(4, 20, first, lzp::KeyMeta::ec(0));
   bench.check_slot_registers("secure load to slot 20");
 
   // refused for another ring, by either path
-  bench.secure_load(5, 20, random_scalar(bench, curve.n));
-  bench.key_window(5, 20, random_scalar(bench, curve.n));
+  bench.secure_load(5, 20, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
+  bench.key_window(5, 20, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after refused loads");
 
   // zeroize then an immediate load, which waits for the scrub
@@ -327,7 +327,7 @@ LZP_TEST(key_secure_port, 111) {
   bench.model.zeroize(20);
   bench.model.scrub_finished(20);
   Bn second = random_scalar(bench, curve.n);
-  bench.secure_load(5, 20, second);
+  bench.secure_load(5, 20, second, lzp::KeyMeta::ec(0));
   bench.check_slot_registers("slot 20 reloaded by ring 5");
 
   // the new key is the one a job uses
@@ -346,7 +346,7 @@ LZP_TEST(key_secure_port, 111) {
 LZP_TEST(key_secure_port_aborted, 113) {
   boot(bench);
   bench.skey.gap_chance = 20;
-  bench.secure_load(3, 12, Bn(0x0123456789ABCDEFull));
+  bench.secure_load(3, 12, Bn(0x0123456789ABCDEFull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("slot 12 loaded");
 
   auto load = [&](int slot, int count, int last_beat) {
@@ -374,7 +374,7 @@ LZP_TEST(key_secure_port_aborted, 113) {
   if (load(13, 11, 10) != lzp::SkeyAborted) fail("secure load without last on the ninth beat was not ABORTED");
   bench.model.zeroize(13);
   bench.wait_slot_scrubbed(13);
-  bench.secure_load(3, 13, Bn(0x7654321076543210ull));
+  bench.secure_load(3, 13, Bn(0x7654321076543210ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after a complete load");
 }
 
@@ -383,7 +383,7 @@ LZP_TEST(key_loading_slot, 114) {
   boot_with_curve(bench, curve);
   Bn first = random_scalar(bench, curve.n);
   Bn second = random_scalar(bench, curve.n);
-  bench.key_window(0, 8, first);
+  bench.key_window(0, 8, first, lzp::KeyMeta::ec(0));
   lzp::Point point = subgroup_point(bench, curve);
   uint64_t in = place_point(bench, curve, point, false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
@@ -404,7 +404,7 @@ LZP_TEST(key_loading_slot, 114) {
   bench.submit(0, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 8));
   bench.pending.back().expected.status = lzp::StKeyError;
   bench.wait_job(0, 2000);
-  bench.key_window(0, 8, first);
+  bench.key_window(0, 8, first, lzp::KeyMeta::ec(0));
   if (!bench.skey.busy()) fail("secure load finished before the checks, case not exercised");
 
   bench.skey.gap_chance = 0;
@@ -423,7 +423,7 @@ LZP_TEST(key_job_ownership, 112) {
   bench.setup_ring(1);
   bench.setup_ring(2);
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(1, 10, key);
+  bench.key_window(1, 10, key, lzp::KeyMeta::ec(0));
   lzp::Point point = subgroup_point(bench, curve);
   uint64_t in = place_point(bench, curve, point, false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
@@ -438,9 +438,9 @@ LZP_TEST(key_job_ownership, 112) {
   check_point_mul(bench, curve, result, key, point, out, false);
 
   // key data is cleared after each commit, so a one-word key is small
-  bench.key_window(1, 11, key);
+  bench.key_window(1, 11, key, lzp::KeyMeta::ec(0));
   bench.write(reg::KeyData, 5);
-  bench.model.key_commit(1, 11, Bn(5), true);
+  bench.model.key_commit(1, 11, Bn(5), lzp::KeyMeta::ec(0), true);
   if (bench.write(reg::KeyCmd, (1u << 8) | 11u) != lzp::RespOkay) fail("commit of a one-word key refused");
   result = bench.run(1, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 11));
   check_point_mul(bench, curve, result, Bn(5), point, out, false);

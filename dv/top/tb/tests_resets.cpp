@@ -59,7 +59,7 @@ void reset_and_probe(Bench& bench, const std::string& moment) {
   if (bench.axil.last_write().response != lzp::RespOkay) fail(moment + ": first-cycle doorbell not OKAY");
 
   // a key-window commit before SCRUB_DONE is refused
-  bench.key_window(ProbeRing, ProbeSlot + 1, Bn(0x1122334455667788ull));
+  bench.key_window(ProbeRing, ProbeSlot + 1, Bn(0x1122334455667788ull), lzp::KeyMeta::ec(0));
   uint32_t status = bench.read(reg::Status);
   if (status & reg::StatusScrubDone) fail(moment + ": SCRUB_DONE set before the refused commit could be checked");
 
@@ -72,7 +72,7 @@ void reset_and_probe(Bench& bench, const std::string& moment) {
     if (bench.cycle() - bench.release_cycle() > 256) fail(moment + ": SCRUB_DONE not set within 256 cycles");
   }
   bench.scrub_done = true;
-  bench.model.secure_load(ProbeRing, ProbeSlot, key);
+  bench.model.secure_load(ProbeRing, ProbeSlot, key, lzp::KeyMeta::ec(0));
   bench.wait_until([&] { return !bench.skey.busy(); }, 2000, moment + ": secure load after the scrub");
   if (bench.skey.last().status != lzp::SkeyOk) fail(moment + ": secure load offered at reset not OK after the scrub");
   bench.secrets.push_back(key);
@@ -111,7 +111,7 @@ LadderSetup ladder_setup(Bench& bench) {
   setup.curve = &lzp::Curve::named("sect163k1");
   boot_with_curve(bench, *setup.curve);
   setup.key = random_scalar(bench, setup.curve->n);
-  bench.key_window(0, 1, setup.key);
+  bench.key_window(0, 1, setup.key, lzp::KeyMeta::ec(0));
   setup.point = subgroup_point(bench, *setup.curve);
   setup.in = place_point(bench, *setup.curve, setup.point, false, 0);
   setup.out = bench.alloc(2 * setup.curve->field_bytes);
@@ -122,7 +122,7 @@ LadderSetup ladder_setup(Bench& bench) {
 void ladder_after_reset(Bench& bench, const LadderSetup& setup) {
   bench.load_curve(0, 0, *setup.curve);
   Bn key = random_scalar(bench, setup.curve->n);
-  bench.key_window(0, 1, key);
+  bench.key_window(0, 1, key, lzp::KeyMeta::ec(0));
   uint64_t out = bench.alloc(2 * setup.curve->field_bytes);
   auto result = bench.run(0, point_mul(0, setup.in, 0, out, lzp::FlagKeyInSlot, 1));
   check_point_mul(bench, *setup.curve, result, key, setup.point, out, false);

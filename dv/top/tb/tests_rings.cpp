@@ -260,9 +260,9 @@ LZP_TEST(ring_reset, 605) {
   bench.auto_consume = false;
   boot(bench);
   bench.setup_ring(5, 1);
-  bench.key_window(5, 20, Bn(0x1234567890ABCDEFull));
-  bench.key_window(5, 21, Bn(0x2234567890ABCDEFull));
-  bench.key_window(6, 22, Bn(0x3234567890ABCDEFull));
+  bench.key_window(5, 20, Bn(0x1234567890ABCDEFull), lzp::KeyMeta::ec(0));
+  bench.key_window(5, 21, Bn(0x2234567890ABCDEFull), lzp::KeyMeta::ec(0));
+  bench.key_window(6, 22, Bn(0x3234567890ABCDEFull), lzp::KeyMeta::ec(0));
   bench.run(5, cheap_job(0));
   bench.run(5, cheap_job(1));
   bench.submit(5, cheap_job(2));

@@ -21,7 +21,7 @@ LZP_TEST(ring_reset_during_abort, 1201) {
   boot(bench);
   bench.setup_ring(0);
   bench.setup_ring(6, 1);
-  bench.key_window(6, 30, Bn(0x6666555544443333ull));
+  bench.key_window(6, 30, Bn(0x6666555544443333ull), lzp::KeyMeta::ec(0));
   bench.run(6, cheap_job(0));
   bench.run(6, cheap_job(1));
   bench.submit(6, cheap_job(2));
@@ -406,7 +406,7 @@ LZP_TEST(key_load_reset_and_zeroize, 1209) {
     bench.check_slot_registers("after a load met by a " + what);
   }
   bench.skey.gap_chance = 0;
-  bench.secure_load(5, 33, Bn(0x5151515151515151ull));
+  bench.secure_load(5, 33, Bn(0x5151515151515151ull), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after a new load of the slot");
 }
 

@@ -135,7 +135,7 @@ struct PointJob {
   // the job reads slot 5 and waits on its point load when ZEROIZE comes
   void zeroize_while_loading(Bench& bench) const {
     bench.memory.read_latency = 600;
-    bench.key_window(0, 5, random_scalar(bench, curve.n));
+    bench.key_window(0, 5, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
     size_t reads = bench.memory.read_log.size();
     submit_stopped(bench, 0, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 5), lzp::StKeyZeroized);
     wait_operand_load(bench, reads);
@@ -226,8 +226,8 @@ LZP_TEST(status_order_slot_byte, 1421) {
 // The operand loads come before the key read and the range checks.
 LZP_TEST(status_order_loads_first, 1422) {
   PointJob job(bench);
-  bench.key_window(2, 9, random_scalar(bench, job.curve.n));
-  bench.key_window(0, 11, Bn());
+  bench.key_window(2, 9, random_scalar(bench, job.curve.n), lzp::KeyMeta::ec(0));
+  bench.key_window(0, 11, Bn(), lzp::KeyMeta::ec(0));
   uint64_t order = place_scalar(bench, job.curve, job.curve.n, false, 0);
   uint64_t digest = place_scalar(bench, job.curve, random_digest(bench, job.curve), false, 0);
   job.fail_point_load(bench, lzp::RespSlvErr);
@@ -383,7 +383,7 @@ LZP_TEST(reg_access_rules, 1404) {
   }
 
   // write-only registers read zero after a write
-  bench.key_window(3, 40, Bn(0x0123456789ABCDEFull));
+  bench.key_window(3, 40, Bn(0x0123456789ABCDEFull), lzp::KeyMeta::ec(0));
   bench.expect_read(reg::KeyCmd, 0, "KEY_CMD after a commit");
   bench.model.zeroize(40);
   bench.write(reg::Zeroize, 40);
@@ -912,12 +912,12 @@ LZP_TEST(curve_load_prefetched_job, 1413) {
 LZP_TEST(key_window_rules, 1414) {
   PointJob job(bench);
   bench.setup_ring(2);
-  bench.key_window(1, 20, random_scalar(bench, job.curve.n));
+  bench.key_window(1, 20, random_scalar(bench, job.curve.n), lzp::KeyMeta::ec(0));
 
   // a refused commit clears the window as well
-  bench.key_window(2, 20, random_scalar(bench, job.curve.n));
+  bench.key_window(2, 20, random_scalar(bench, job.curve.n), lzp::KeyMeta::ec(0));
   bench.write(reg::KeyData, 7);
-  bench.model.key_commit(2, 21, Bn(7), true);
+  bench.model.key_commit(2, 21, Bn(7), lzp::KeyMeta::ec(0), true);
   if (bench.write(reg::KeyCmd, (2u << 8) | 21u) != lzp::RespOkay) fail("commit of a one-word key refused");
   bench.check_slot_registers("after a refused and an accepted commit");
   auto result = bench.run(2, point_mul(0, job.in, 0, job.out, lzp::FlagKeyInSlot, 21));
@@ -925,10 +925,19 @@ LZP_TEST(key_window_rules, 1414) {
 
   // KEY_CMD and ZEROIZE take only their named fields
   bench.write(reg::KeyData, 9);
-  bench.model.key_commit(2, 22, Bn(9), true);
-  if (bench.write(reg::KeyCmd, 0xFFFFF0C0u | (2u << 8) | 22u) != lzp::RespOkay)
+  bench.model.key_commit(2, 22, Bn(9), lzp::KeyMeta{lzp::KindEc, 0, 0}, true);
+  if (bench.write(reg::KeyCmd, 0xE0C080C0u | (2u << 8) | 22u) != lzp::RespOkay)
     fail("KEY_CMD for slot 22 with unnamed bits set refused");
   bench.check_slot_registers("after KEY_CMD with unnamed bits set");
+  result = bench.run(2, point_mul(0, job.in, 0, job.out, lzp::FlagKeyInSlot, 22));
+  check_point_mul(bench, job.curve, result, Bn(9), job.point, job.out, false);
+
+  // kind 7 in the meta field is refused and changes nothing
+  bench.write(reg::KeyData, 11);
+  if (bench.model.key_commit(2, 22, Bn(11), lzp::KeyMeta{7, 0, 0}, true)) fail("harness: model took kind 7");
+  if (bench.write(reg::KeyCmd, 0xFFFFF0C0u | (2u << 8) | 22u) != lzp::RespSlvErr)
+    fail("KEY_CMD for slot 22 with kind 7 accepted");
+  bench.check_slot_registers("after KEY_CMD with kind 7");
   bench.model.zeroize(22);
   bench.write(reg::Zeroize, 0xFFFFFFC0u | 22u);
   bench.wait_slot_scrubbed(22);
@@ -939,7 +948,7 @@ LZP_TEST(key_window_rules, 1414) {
 // OK one cycle later, with no job holding the key store.
 LZP_TEST(key_secure_response_timing, 1431) {
   boot(bench);
-  bench.key_window(1, 24, Bn(0x1234567890ABCDEFull));
+  bench.key_window(1, 24, Bn(0x1234567890ABCDEFull), lzp::KeyMeta::ec(0));
   auto check_delay = [&](int expected, const std::string& what) {
     const KeyLoad& load = bench.skey.last();
     if (load.response_cycle != load.last_taken_cycle + static_cast<uint64_t>(expected))
@@ -947,10 +956,10 @@ LZP_TEST(key_secure_response_timing, 1431) {
            " cycles after its ending beat, expected " + std::to_string(expected));
   };
 
-  bench.secure_load(2, 24, Bn(0x1111222233334444ull));
+  bench.secure_load(2, 24, Bn(0x1111222233334444ull), lzp::KeyMeta::ec(0));
   check_delay(1, "a REFUSED load");
   Bn key(0x5555666677778888ull);
-  bench.secure_load(2, 25, key);
+  bench.secure_load(2, 25, key, lzp::KeyMeta::ec(0));
   check_delay(2, "an OK load");
 
   KeyLoad early{};
@@ -974,7 +983,7 @@ LZP_TEST(keygen_slot_write_rules, 1415) {
   uint64_t out = job.out;
   bench.setup_ring(1);
   Bn foreign = random_scalar(bench, curve.n);
-  bench.key_window(1, 30, foreign);
+  bench.key_window(1, 30, foreign, lzp::KeyMeta::ec(0));
 
   // refused for another ring's slot, which keeps its key
   run_expecting(bench, 0, keygen(0, 30, out, 0), lzp::StKeyError, "KEYGEN into another ring's slot");
@@ -985,9 +994,9 @@ LZP_TEST(keygen_slot_write_rules, 1415) {
   // accepted into an empty slot, which then refuses ring 1 by either path
   run_expecting(bench, 0, keygen(0, 31, out, 0), lzp::StOk, "KEYGEN into an empty slot");
   bench.check_slot_registers("after KEYGEN into slot 31");
-  bench.secure_load(1, 31, random_scalar(bench, curve.n));
-  bench.key_window(1, 31, random_scalar(bench, curve.n));
-  bench.secure_load(0, 31, random_scalar(bench, curve.n));
+  bench.secure_load(1, 31, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
+  bench.key_window(1, 31, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
+  bench.secure_load(0, 31, random_scalar(bench, curve.n), lzp::KeyMeta::ec(0));
   bench.check_slot_registers("after loads of slot 31");
 
   // refused for a slot that a paused secure-port load holds
@@ -1024,7 +1033,7 @@ LZP_TEST(ecdsa_digest_masking, 1434) {
   const lzp::Curve& curve = job.curve;
   int S = curve.scalar_bytes;
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, 8, key);
+  bench.key_window(0, 8, key, lzp::KeyMeta::ec(0));
   uint64_t key_address = place_point(bench, curve, curve.mul(key, curve.generator()), false, 0);
   if (8 * S == curve.n.bits()) fail("harness: the curve has no bits above bits(n) in its S bytes");
 
@@ -1079,7 +1088,7 @@ LZP_TEST(dma_page_crossing, 1416) {
 
       int slot = 40 + 2 * entry + big;
       Bn key = random_scalar(bench, curve.n);
-      bench.key_window(0, slot, key);
+      bench.key_window(0, slot, key, lzp::KeyMeta::ec(entry));
       out = place_across_page(bench, std::vector<uint8_t>(F, 0xEE), F - 1);
       result = bench.run(0, ecdh(entry, in, out, flags, slot));
       check_ecdh(bench, curve, result, key, point, false, out, big);
@@ -1122,7 +1131,7 @@ LZP_TEST(x25519_byte_order, 1417) {
     uint64_t u_address = place_bytes(bench, in_order(u, in_big), 3 + i);
     uint64_t scalar_address = 0;
     if (flags & lzp::FlagKeyInSlot)
-      bench.key_window(0, 50, Bn::from_bytes(scalar.data(), 32, false));
+      bench.key_window(0, 50, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(1));
     else
       scalar_address = place_bytes(bench, in_order(scalar, in_big), 13 - i);
     uint64_t out = bench.alloc(32, 1 + 2 * i);
@@ -1141,7 +1150,7 @@ LZP_TEST(bus_exokay, 1418) {
   PointJob job(bench);
   auto result = bench.run(0, point_mul(0, job.in, job.scalar_address, job.out, 0));
   check_point_mul(bench, job.curve, result, job.scalar, job.point, job.out, false);
-  bench.key_window(0, 3, job.scalar);
+  bench.key_window(0, 3, job.scalar, lzp::KeyMeta::ec(0));
   uint64_t secret = bench.alloc(job.curve.field_bytes, 9);
   result = bench.run(0, ecdh(0, job.in, secret, lzp::FlagCofactor, 3));
   check_ecdh(bench, job.curve, result, job.scalar, job.point, true, secret, false);
@@ -1242,7 +1251,7 @@ LZP_TEST(prefetch_outside_quiet_window, 1432) {
 LZP_TEST(record_after_result_stores, 1427) {
   PointJob job(bench);
   bench.memory.write_latency = 300;
-  bench.key_window(0, 6, job.scalar);
+  bench.key_window(0, 6, job.scalar, lzp::KeyMeta::ec(0));
   uint64_t secret = bench.alloc(job.curve.field_bytes, 3);
   uint64_t public_key = bench.alloc(2 * job.curve.field_bytes, 5);
   const lzp::Descriptor jobs[] = {point_mul(0, job.in, job.scalar_address, job.out, 0),

@@ -37,8 +37,8 @@ LZP_TEST(status_refused_cycles, 210) {
   uint64_t scalar = place_scalar(bench, curve, random_scalar(bench, curve.n), false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
 
-  // opcodes outside 0x01 to 0x0A
-  for (int opcode : {0x00, 0x0B, 0x0E, 0xFF}) {
+  // opcodes outside 0x01 to 0x0E
+  for (int opcode : {0x00, 0x0F, 0x10, 0xFF}) {
     lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
     desc.opcode = static_cast<uint8_t>(opcode);
     expect_refused(bench, 0, desc, lzp::StBadOpcode, "opcode " + std::to_string(opcode));
