@@ -35,15 +35,16 @@ module lzp_host_regs
   output logic [            31:0] ent_timeout_o,
 
   // key window and zeroize
-  output logic     hkey_valid_o,
-  input  logic     hkey_ready_i,
-  output slot_t    hkey_slot_o,
-  output ring_t    hkey_ring_o,
-  output operand_t hkey_data_o,
-  input  logic     hkey_done_i,
-  input  logic     hkey_ok_i,
-  output logic     zero_valid_o,
-  output slot_t    zero_slot_o,
+  output logic          hkey_valid_o,
+  input  logic          hkey_ready_i,
+  output slot_t         hkey_slot_o,
+  output ring_t         hkey_ring_o,
+  output lzp_key_meta_t hkey_meta_o,
+  output operand_t      hkey_data_o,
+  input  logic          hkey_done_i,
+  input  logic          hkey_ok_i,
+  output logic          zero_valid_o,
+  output slot_t         zero_slot_o,
 
   // status
   input logic  [ Cfg.NumSlots-1:0] slot_valid_i,
@@ -261,18 +262,29 @@ module lzp_host_regs
   // Key window
   // ===========================================================================
 
-  operand_t key_data_q;
-  logic     key_cmd;
-  logic     key_target;
-  logic     key_start;
-  logic     key_refused_now;
-  slot_t    key_slot_q;
-  ring_t    key_ring_q;
-  logic     key_finish;
+  operand_t      key_data_q;
+  logic          key_cmd;
+  logic          key_target;
+  logic          key_start;
+  logic          key_refused_now;
+  slot_t         key_slot_q;
+  ring_t         key_ring_q;
+  lzp_key_meta_t key_meta_q;
+  lzp_key_meta_t key_meta;
+  logic          key_finish;
 
-  // A commit naming a slot or ring that the build lacks is refused at once.
+  always_comb begin
+    key_meta         = '0;
+    key_meta.kind    = lzp_key_kind_e'(wr_data[KeyCmdKindLsb+:3]);
+    key_meta.binding = wr_data[KeyCmdBindingLsb+:BindingWidth];
+    key_meta.span    = wr_data[KeyCmdSpanLsb+:KeySpanWidth];
+  end
+
+  // A commit naming a slot or ring that the build lacks, or a kind of 5 to 7,
+  // is refused at once.
   assign key_cmd = wr_global && (wr_addr == RegKeyCmd);
-  assign key_target = SlotPresent[wr_data[SlotWidth-1:0]] && RingPresent[wr_data[8+:RingWidth]];
+  assign key_target = SlotPresent[wr_data[SlotWidth-1:0]] && RingPresent[wr_data[8+:RingWidth]]
+                    && (wr_data[KeyCmdKindLsb+:3] <= 3'(KIND_CONT));
   assign key_start = key_cmd && scrub_done_i && key_target;
   assign key_refused_now = key_cmd && !key_start;
   assign key_finish      = (key_state_q == KeyWait) && hkey_done_i ||
@@ -283,6 +295,7 @@ module lzp_host_regs
       key_state_q <= KeyIdle;
       key_slot_q  <= '0;
       key_ring_q  <= '0;
+      key_meta_q  <= '0;
       key_data_q  <= '0;
     end else begin
       unique case (key_state_q)
@@ -291,6 +304,7 @@ module lzp_host_regs
             key_state_q <= KeyRequest;
             key_slot_q  <= wr_data[SlotWidth-1:0];
             key_ring_q  <= wr_data[8+:RingWidth];
+            key_meta_q  <= key_meta;
           end
         end
         KeyRequest: begin
@@ -317,6 +331,7 @@ module lzp_host_regs
   assign hkey_valid_o = (key_state_q == KeyRequest);
   assign hkey_slot_o  = key_slot_q;
   assign hkey_ring_o  = key_ring_q;
+  assign hkey_meta_o  = key_meta_q;
   assign hkey_data_o  = key_data_q;
 
   // write response
@@ -429,6 +444,8 @@ module lzp_host_regs
       hkey_slot_o
   ) && $stable(
       hkey_ring_o
+  ) && $stable(
+      hkey_meta_o
   ));
   no_write_in_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

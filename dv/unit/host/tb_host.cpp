@@ -137,7 +137,7 @@ class Bench {
   bool key_ok = true;
   int key_done_in = -1;
   std::vector<uint8_t> key_data;
-  unsigned key_slot = 0, key_ring = 0, key_commits = 0;
+  unsigned key_slot = 0, key_ring = 0, key_commits = 0, key_meta = 0;
   std::vector<unsigned> zero_slots;
 
   // logs
@@ -320,6 +320,7 @@ class Bench {
       get_bytes(top->hkey_data_o, key_data.data(), 72);
       key_slot = top->hkey_slot_o;
       key_ring = top->hkey_ring_o;
+      key_meta = top->hkey_meta_o;
       key_commits++;
       key_done_in = 2;
     } else if (key_done_in >= 0) {
@@ -884,6 +885,29 @@ static void test_key_window(Bench &b) {
   b.expect(zero, "KEY_DATA not cleared after a commit");
 }
 
+// KEY_CMD carries kind [14:12], binding [21:16] and span [28:24], sent to the
+// keystore as lzp_key_meta_t (kind [13:11], binding [10:5], span [4:0])
+static void test_key_metadata(Bench &b) {
+  b.scrub_done = true;
+  b.write(RegKeyData, 0x5A5A5A5Au);
+  uint32_t cmd = 0x07u | (3u << 8) | (3u << 12) | (0x2Au << 16) | (0x11u << 24);
+  b.expect(b.write(RegKeyCmd, cmd) == 0, "commit with metadata not OKAY");
+  b.expect(b.key_commits == 1 && b.key_slot == 7 && b.key_ring == 3, "commit slot and ring");
+  b.expect(b.key_meta == ((3u << 11) | (0x2Au << 5) | 0x11u), "commit metadata");
+  b.write(RegKeyData, 0x12345678u);
+  b.expect(b.write(RegKeyCmd, 0x0Au | (2u << 8) | (4u << 12) | (7u << 16)) == 0, "CONT commit not OKAY");
+  b.expect(b.key_commits == 2 && b.key_meta == ((4u << 11) | (7u << 5)), "CONT metadata");
+  for (uint32_t kind = 5; kind < 8; kind++) {
+    b.write(RegKeyData + 4, 0xFFFFFFFFu);
+    b.expect(b.write(RegKeyCmd, 0x07u | (3u << 8) | (kind << 12)) == 2, "kind 5 to 7 not SLVERR");
+  }
+  b.expect(b.key_commits == 2, "a commit of kind 5 to 7 reached the keystore");
+  b.expect(b.write(RegKeyCmd, 0x07u | (3u << 8)) == 0, "commit after refusals not OKAY");
+  bool zero = b.key_commits == 3 && b.key_meta == 0 && b.key_data.size() == 72;
+  for (uint8_t x : b.key_data) zero = zero && x == 0;
+  b.expect(zero, "window not cleared by a refused kind, or metadata not zero");
+}
+
 // key window word i as committed
 static uint32_t key_word(const Bench &b, unsigned i) {
   if (b.key_data.size() != 72) return 0xFFFFFFFF;
@@ -1399,6 +1423,7 @@ int main(int argc, char **argv) {
       {"doorbell_rule", test_doorbell_rule, true},
       {"key_window", test_key_window, true},
       {"key_write_during_commit", test_key_write_during_commit, true},
+      {"key_metadata", test_key_metadata, true},
       {"quiesce", test_quiesce, true},
       {"random_stress", test_stress, true},
       {"abort_full_cpl_ring", test_abort_full_ring, true},
