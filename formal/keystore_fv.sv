@@ -11,11 +11,13 @@ module keystore_fv
   input  logic                   hkey_valid_i,
   input  slot_t                  hkey_slot_i,
   input  ring_t                  hkey_ring_i,
+  input  lzp_key_meta_t          hkey_meta_i,
   input  operand_t               hkey_data_i,
 
   input  logic                   skey_valid_i,
   input  slot_t                  skey_slot_i,
   input  ring_t                  skey_ring_i,
+  input  lzp_key_meta_t          skey_meta_i,
   input  logic [WordWidth-1:0]   skey_data_i,
   input  logic                   skey_last_i,
 
@@ -26,6 +28,7 @@ module keystore_fv
   input  logic                   job_active_i,
   input  ring_t                  job_ring_i,
   input  slot_t                  job_slot_i,
+  input  logic [BindingWidth-1:0] job_curve_i,
   input  logic                   fault_zero_i,
 
   input  logic                   req_valid_i,
@@ -85,6 +88,7 @@ module keystore_fv
   assign skey.ring = skey_ring_i;
   assign skey.data = skey_data_i;
   assign skey.last = skey_last_i;
+  assign skey.meta = skey_meta_i;
 
   lzp_keystore #(
     .Cfg (FvCfg)
@@ -95,6 +99,7 @@ module keystore_fv
     .hkey_ready_o      (hkey_ready),
     .hkey_slot_i       (hkey_slot_i),
     .hkey_ring_i       (hkey_ring_i),
+    .hkey_meta_i       (hkey_meta_i),
     .hkey_data_i       (hkey_data_i),
     .hkey_done_o       (hkey_done),
     .hkey_ok_o         (hkey_ok),
@@ -109,6 +114,7 @@ module keystore_fv
     .job_active_i      (job_active_i),
     .job_ring_i        (job_ring_i),
     .job_slot_i        (job_slot_i),
+    .job_curve_i       (job_curve_i),
     .fault_zero_i      (fault_zero_i),
     .job_slot_lost_o   (job_slot_lost),
     .req_valid_i       (req_valid_i),
@@ -120,6 +126,7 @@ module keystore_fv
     .slot_valid_o      (slot_valid),
     .slot_scrub_o      (slot_scrub),
     .slot_owner_o      (slot_owner),
+    .entry_bound_o     (),
     .scrub_done_o      (scrub_done)
   );
 
@@ -310,8 +317,9 @@ module keystore_fv
       if (rsp_valid && rsp.data != '0) begin
         assert (read_s2_q && read_ok_s2_q);
       end
+      // an owned slot can still be refused for its kind or binding
       if (rsp_valid && read_s2_q) begin
-        assert (rsp.flags[FlagError] == !read_ok_s2_q);
+        assert (read_ok_s2_q || rsp.flags[FlagError]);
         assert (rsp.secret);
       end
 
@@ -351,22 +359,22 @@ module keystore_fv
   operand_t   load_data;
   operand_t   ram_rd_data;
 
-  assign load_active  = u_keystore.load_active_q;
-  assign load_pending = u_keystore.load_pending_q;
-  assign load_mode    = u_keystore.load_mode_q;
-  assign load_ring    = u_keystore.load_ring_q;
-  assign load_beats   = u_keystore.load_beats_q;
-  assign load_data    = u_keystore.load_data_q;
+  assign load_active  = u_keystore.u_load.load_active_q;
+  assign load_pending = u_keystore.u_load.load_pending_q;
+  assign load_mode    = u_keystore.u_load.load_mode_q;
+  assign load_ring    = u_keystore.u_load.load_ring_q;
+  assign load_beats   = u_keystore.u_load.load_beats_q;
+  assign load_data    = u_keystore.u_load.load_data_q;
   assign ram_rd_data  = u_keystore.ram_rd_data;
 
   always_comb begin
     if (started_q && rst_ni) begin
-      assert (load_open_q == (load_active || u_keystore.drain_q));
-      assert (!u_keystore.drain_q || (!load_active && !load_pending));
+      assert (load_open_q == (load_active || u_keystore.u_load.drain_q));
+      assert (!u_keystore.u_load.drain_q || (!load_active && !load_pending));
       assert (!load_active || (load_beats >= 4'd1 && load_beats < 4'(KeyWords)));
-      assert (load_mode == 2'd1 || (load_ring < NumRings && u_keystore.load_slot_q < NumSlots));
+      assert (load_mode == 2'd1 || (load_ring < NumRings && u_keystore.u_load.load_slot_q < NumSlots));
       assert (!load_open_q || skey_missing_q == (load_mode == 2'd1 && (load_ring >= NumRings
-              || u_keystore.load_slot_q >= NumSlots)));
+              || u_keystore.u_load.load_slot_q >= NumSlots)));
       assert (!load_pending || (load_mode == 2'd0 && !load_active));
       assert (!load_active || load_ring_q == load_ring);
       assert (u_keystore.s1_valid_q == req_s1_q);
@@ -385,7 +393,7 @@ module keystore_fv
         end
         if (slot_state[s] == 2'd1) begin
           assert ((load_active || load_pending) && load_mode == 2'd0);
-          assert (u_keystore.load_slot_q == slot_t'(s) && slot_ring[s] == load_ring);
+          assert (u_keystore.u_load.load_slot_q == slot_t'(s) && slot_ring[s] == load_ring);
         end
         assert (slot_data[s] == '0 || slot_ring[s] == secret_ring || slot_state[s] == 2'd3);
       end

@@ -11,12 +11,13 @@ timeout 540
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS lzp_pkg.sv lzp_ram_tiles.sv lzp_ram_1rw.sv lzp_keystore.sv keystore_fv.sv --top keystore_fv
+read_slang -D SYNTHESIS lzp_pkg.sv lzp_ram_tiles.sv lzp_ram_1rw.sv lzp_keystore_load.sv lzp_keystore.sv keystore_fv.sv --top keystore_fv
 prep -top keystore_fv
 
 [files]
 ../rtl/lzp_pkg.sv
 ../rtl/lzp_ram_tiles.sv
 ../rtl/lzp_ram_1rw.sv
+../rtl/lzp_keystore_load.sv
 ../rtl/lzp_keystore.sv
 keystore_fv.sv

@@ -11,12 +11,14 @@ module keystore_status_fv
   input  logic                   hkey_valid_i,
   input  slot_t                  hkey_slot_i,
   input  ring_t                  hkey_ring_i,
+  input  lzp_key_meta_t          hkey_meta_i,
   input  operand_t               hkey_data_i,
   input  operand_t               hkey_data_other_i,
 
   input  logic                   skey_valid_i,
   input  slot_t                  skey_slot_i,
   input  ring_t                  skey_ring_i,
+  input  lzp_key_meta_t          skey_meta_i,
   input  logic [WordWidth-1:0]   skey_data_i,
   input  logic [WordWidth-1:0]   skey_data_other_i,
   input  logic                   skey_last_i,
@@ -28,6 +30,7 @@ module keystore_status_fv
   input  logic                   job_active_i,
   input  ring_t                  job_ring_i,
   input  slot_t                  job_slot_i,
+  input  logic [BindingWidth-1:0] job_curve_i,
   input  logic                   fault_zero_i,
 
   input  logic                   req_valid_i,
@@ -87,6 +90,7 @@ module keystore_status_fv
     logic [NumSlots-1:0]   slot_valid;
     logic [NumSlots-1:0]   slot_scrub;
     logic [4*NumSlots-1:0] slot_owner;
+    logic [LzpCfg.NumCurves-1:0] entry_bound;
     logic             scrub_done;
   } status_t;
 
@@ -120,6 +124,7 @@ module keystore_status_fv
     assign skey[c].ring = skey_ring_i;
     assign skey[c].data = (c == 0) ? skey_data_i : skey_data_other_i;
     assign skey[c].last = skey_last_i;
+    assign skey[c].meta = skey_meta_i;
 
     lzp_keystore #(
       .Cfg (FvCfg)
@@ -130,6 +135,7 @@ module keystore_status_fv
       .hkey_ready_o      (status[c].hkey_ready),
       .hkey_slot_i       (hkey_slot_i),
       .hkey_ring_i       (hkey_ring_i),
+      .hkey_meta_i       (hkey_meta_i),
       .hkey_data_i       ((c == 0) ? hkey_data_i : hkey_data_other_i),
       .hkey_done_o       (status[c].hkey_done),
       .hkey_ok_o         (status[c].hkey_ok),
@@ -144,6 +150,7 @@ module keystore_status_fv
       .job_active_i      (job_active_i),
       .job_ring_i        (job_ring_i),
       .job_slot_i        (job_slot_i),
+      .job_curve_i       (job_curve_i),
       .fault_zero_i      (fault_zero_i),
       .job_slot_lost_o   (status[c].job_slot_lost),
       .req_valid_i       (req_valid_i),
@@ -155,6 +162,7 @@ module keystore_status_fv
       .slot_valid_o      (status[c].slot_valid),
       .slot_scrub_o      (status[c].slot_scrub),
       .slot_owner_o      (slot_owner),
+      .entry_bound_o     (status[c].entry_bound),
       .scrub_done_o      (status[c].scrub_done)
     );
 
@@ -205,28 +213,33 @@ module keystore_status_fv
   always_comb begin
     if (started_q && rst_ni) begin
       // a refused load may hold a number that the build lacks
-      assert (g_copy[0].u_keystore.load_mode_q == 2'd1
-              || (g_copy[0].u_keystore.load_slot_q < NumSlots
-                  && g_copy[0].u_keystore.load_ring_q < NumRings));
+      assert (g_copy[0].u_keystore.u_load.load_mode_q == 2'd1
+              || (g_copy[0].u_keystore.u_load.load_slot_q < NumSlots
+                  && g_copy[0].u_keystore.u_load.load_ring_q < NumRings));
       for (int s = 0; s < NumSlots; s++) begin
         assert (g_copy[0].u_keystore.owner_q[s] < NumRings);
         assert (g_copy[0].u_keystore.state_q[s] == g_copy[1].u_keystore.state_q[s]);
         assert (g_copy[0].u_keystore.owner_q[s] == g_copy[1].u_keystore.owner_q[s]);
       end
+      for (int s = 0; s < NumSlots; s++) begin
+        assert (g_copy[0].u_keystore.meta_q[s] == g_copy[1].u_keystore.meta_q[s]);
+      end
+      assert (g_copy[0].u_keystore.bound_q           == g_copy[1].u_keystore.bound_q);
+      assert (g_copy[0].u_keystore.u_load.load_meta_q == g_copy[1].u_keystore.u_load.load_meta_q);
       assert (g_copy[0].u_keystore.scrub_done_q      == g_copy[1].u_keystore.scrub_done_q);
       assert (g_copy[0].u_keystore.s1_valid_q        == g_copy[1].u_keystore.s1_valid_q);
       assert (g_copy[0].u_keystore.s1_read_q         == g_copy[1].u_keystore.s1_read_q);
       assert (g_copy[0].u_keystore.s1_ok_q           == g_copy[1].u_keystore.s1_ok_q);
       assert (g_copy[0].u_keystore.s1_dst_q          == g_copy[1].u_keystore.s1_dst_q);
-      assert (g_copy[0].u_keystore.load_active_q     == g_copy[1].u_keystore.load_active_q);
-      assert (g_copy[0].u_keystore.drain_q           == g_copy[1].u_keystore.drain_q);
-      assert (g_copy[0].u_keystore.load_mode_q       == g_copy[1].u_keystore.load_mode_q);
-      assert (g_copy[0].u_keystore.load_slot_q       == g_copy[1].u_keystore.load_slot_q);
-      assert (g_copy[0].u_keystore.load_ring_q       == g_copy[1].u_keystore.load_ring_q);
-      assert (g_copy[0].u_keystore.load_beats_q      == g_copy[1].u_keystore.load_beats_q);
-      assert (g_copy[0].u_keystore.load_pending_q    == g_copy[1].u_keystore.load_pending_q);
-      assert (g_copy[0].u_keystore.skey_rsp_valid_q  == g_copy[1].u_keystore.skey_rsp_valid_q);
-      assert (g_copy[0].u_keystore.skey_rsp_status_q == g_copy[1].u_keystore.skey_rsp_status_q);
+      assert (g_copy[0].u_keystore.u_load.load_active_q     == g_copy[1].u_keystore.u_load.load_active_q);
+      assert (g_copy[0].u_keystore.u_load.drain_q           == g_copy[1].u_keystore.u_load.drain_q);
+      assert (g_copy[0].u_keystore.u_load.load_mode_q       == g_copy[1].u_keystore.u_load.load_mode_q);
+      assert (g_copy[0].u_keystore.u_load.load_slot_q       == g_copy[1].u_keystore.u_load.load_slot_q);
+      assert (g_copy[0].u_keystore.u_load.load_ring_q       == g_copy[1].u_keystore.u_load.load_ring_q);
+      assert (g_copy[0].u_keystore.u_load.load_beats_q      == g_copy[1].u_keystore.u_load.load_beats_q);
+      assert (g_copy[0].u_keystore.u_load.load_pending_q    == g_copy[1].u_keystore.u_load.load_pending_q);
+      assert (g_copy[0].u_keystore.u_load.skey_rsp_valid_q  == g_copy[1].u_keystore.u_load.skey_rsp_valid_q);
+      assert (g_copy[0].u_keystore.u_load.skey_rsp_status_q == g_copy[1].u_keystore.u_load.skey_rsp_status_q);
       assert (g_copy[0].u_keystore.hkey_done_q       == g_copy[1].u_keystore.hkey_done_q);
       assert (g_copy[0].u_keystore.hkey_ok_q         == g_copy[1].u_keystore.hkey_ok_q);
       assert (g_copy[0].u_keystore.slot_lost_q       == g_copy[1].u_keystore.slot_lost_q);

@@ -203,8 +203,9 @@ module lzp_keystore_sva
     rsp_valid_o && rsp_data != '0 |-> read_s2_q && read_ok_s2_q);
   key_of_own_ring : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && read_s2_q && rsp_data != '0 |-> written_s2_q);
+  // An owned slot can still be refused for its kind or binding.
   read_error_flag : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o && read_s2_q |-> rsp_error == !read_ok_s2_q && rsp_secret);
+    rsp_valid_o && read_s2_q |-> (read_ok_s2_q || rsp_error) && rsp_secret);
   error_data_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_error |-> rsp_data == '0);
   overrun_answered : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,3 +37,6 @@ lint_off -file "*syn/macros/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_ram_1r1w.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_ram_1rw.sv" -match "*rst_ni*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_ram_tiles.sv" -match "*rd_data_pad*"
+
+// The secure load's hold on its slot is read only by the assertions.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_keystore.sv" -match "*load_held*"

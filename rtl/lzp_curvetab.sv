@@ -18,6 +18,9 @@ module lzp_curvetab
   input logic       load_open_i,
   input curve_idx_t job_curve_i,
 
+  // entries that a valid EC key slot is bound to
+  input logic [Cfg.NumCurves-1:0] entry_bound_i,
+
   // sequencer access
   input  logic req_valid_i,
   output logic req_ready_o,
@@ -472,8 +475,11 @@ module lzp_curvetab
   logic       [NumCurves-1:0] entry_valid_q;
   logic                       commit_ok;
 
+  // A slot bound to the entry that became valid during the load fails the
+  // commit, and the entry stays invalid.
   assign commit_ok = stage_header_q && stage_n_q && stage_hn_q
-                   && (stage_p_q || stage_q.field == FIELD_BINARY);
+                   && (stage_p_q || stage_q.field == FIELD_BINARY)
+                   && !entry_bound_i[job_curve_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -612,6 +618,11 @@ module lzp_curvetab
   a_open_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_open_i && job_load_i |=> !valid_o[$past(
+      job_curve_i
+  )]);
+  a_commit_unbound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && op_q == CT_COMMIT && entry_bound_i[job_curve_i] |=> !valid_o[$past(
       job_curve_i
   )]);
   a_open_before_requests :

@@ -1,5 +1,5 @@
 // =============================================================================
-// lzp_keystore.sv : 64 write-only key slots
+// lzp_keystore.sv : 64 write-only typed key slots
 // =============================================================================
 
 module lzp_keystore
@@ -13,13 +13,14 @@ module lzp_keystore
   input logic rst_ni,
 
   // host key window commit
-  input  logic     hkey_valid_i,
-  output logic     hkey_ready_o,
-  input  slot_t    hkey_slot_i,
-  input  ring_t    hkey_ring_i,
-  input  operand_t hkey_data_i,
-  output logic     hkey_done_o,
-  output logic     hkey_ok_o,
+  input  logic          hkey_valid_i,
+  output logic          hkey_ready_o,
+  input  slot_t         hkey_slot_i,
+  input  ring_t         hkey_ring_i,
+  input  lzp_key_meta_t hkey_meta_i,
+  input  operand_t      hkey_data_i,
+  output logic          hkey_done_o,
+  output logic          hkey_ok_o,
 
   // secure key load port
   input  logic             skey_valid_i,
@@ -34,11 +35,12 @@ module lzp_keystore
   input logic  [Cfg.NumRings-1:0] ring_reset_i,
 
   // running job
-  input  logic  job_active_i,
-  input  ring_t job_ring_i,
-  input  slot_t job_slot_i,
-  input  logic  fault_zero_i,
-  output logic  job_slot_lost_o,
+  input  logic                     job_active_i,
+  input  ring_t                    job_ring_i,
+  input  slot_t                    job_slot_i,
+  input  logic  [BindingWidth-1:0] job_curve_i,
+  input  logic                     fault_zero_i,
+  output logic                     job_slot_lost_o,
 
   // sequencer reads (KS_READ) and keygen writes (KS_WRITE)
   input  logic req_valid_i,
@@ -48,16 +50,17 @@ module lzp_keystore
   input  logic rsp_ready_i,
   output rsp_t rsp_o,
 
-  // status for the register map
-  output logic  [Cfg.NumSlots-1:0] slot_valid_o,
-  output logic  [Cfg.NumSlots-1:0] slot_scrub_o,
-  output ring_t                    slot_owner_o[Cfg.NumSlots],
-  output logic                     scrub_done_o
+  // status for the register map and the curve table
+  output logic  [ Cfg.NumSlots-1:0] slot_valid_o,
+  output logic  [ Cfg.NumSlots-1:0] slot_scrub_o,
+  output ring_t                     slot_owner_o [Cfg.NumSlots],
+  output logic  [Cfg.NumCurves-1:0] entry_bound_o,
+  output logic                      scrub_done_o
 );
 
   localparam int unsigned NumSlots = Cfg.NumSlots;
   localparam int unsigned NumRings = Cfg.NumRings;
-  localparam int unsigned BeatWidth = $clog2(KeyBeats + 1);
+  localparam int unsigned NumCurves = Cfg.NumCurves;
 
   // A smaller build refuses every slot and ring number it lacks, so no
   // index into the slot state or the key RAM wraps onto another slot.
@@ -69,6 +72,10 @@ module lzp_keystore
     return 32'(ring) < NumRings;
   endfunction
 
+  function automatic logic kind_known(lzp_key_kind_e kind);
+    return 3'(kind) <= 3'(KIND_CONT);
+  endfunction
+
   typedef enum logic [1:0] {
     SlotEmpty     = 2'd0,
     SlotLoading   = 2'd1,
@@ -76,27 +83,33 @@ module lzp_keystore
     SlotScrubbing = 2'd3
   } slot_state_e;
 
-  // outcome of the load on the secure port
-  typedef enum logic [1:0] {
-    LoadAccepted = 2'd0,
-    LoadRefused  = 2'd1,
-    LoadAborted  = 2'd2
-  } load_mode_e;
+  slot_state_e                   state_q        [NumSlots];
+  ring_t                         owner_q        [NumSlots];
+  lzp_key_meta_t                 meta_q         [NumSlots];
+  logic          [NumCurves-1:0] bound_q;
+  logic                          scrub_done_q;
 
-  slot_state_e                state_q       [NumSlots];
-  ring_t                      owner_q       [NumSlots];
-  logic                       scrub_done_q;
-
-  // first beat of a secure load taking its slot
-  slot_t                      skey_slot;
-  logic                       first_accept;
+  // secure load events
+  slot_t                         skey_slot;
+  logic                          first_accept;
+  logic                          first_scrub;
+  logic                          load_abort;
+  logic                          write_commit;
+  logic                          load_pending;
+  logic                          load_held;
+  slot_t                         load_slot;
+  ring_t                         load_ring;
+  lzp_key_meta_t                 load_meta;
+  operand_t                      load_data;
+  logic                          load_zero;
+  slot_t                         load_zero_slot;
 
   // ===========================================================================
   // Zeroize sources
   // ===========================================================================
 
-  logic        [NumSlots-1:0] zero_hit;
-  logic        [NumSlots-1:0] job_may_write;
+  logic          [ NumSlots-1:0] zero_hit;
+  logic          [ NumSlots-1:0] job_may_write;
 
   // A fault zeroizes the job's slot only where the job's ring could write
   // it, so a job that names another ring's slot leaves that key alone.
@@ -117,28 +130,37 @@ module lzp_keystore
 
   // One request at a time. The job owns the RAM port in its accept cycle,
   // which gives key reads priority over every write path.
-  logic      s1_valid_q;
-  logic      s1_read_q;
-  logic      s1_ok_q;
-  reg_addr_t s1_dst_q;
-  logic      rsp_valid_q;
-  rsp_t      rsp_q;
+  logic          s1_valid_q;
+  logic          s1_read_q;
+  logic          s1_ok_q;
+  reg_addr_t     s1_dst_q;
+  logic          rsp_valid_q;
+  rsp_t          rsp_q;
 
-  logic      job_fire;
-  logic      job_read;
-  logic      job_present;
-  logic      job_owned;
-  logic      job_read_ok;
-  logic      job_write_ok;
+  logic          job_fire;
+  logic          job_read;
+  logic          job_present;
+  logic          job_owned;
+  logic          job_typed;
+  logic          job_readable;
+  logic          job_read_ok;
+  logic          job_write_ok;
+  lzp_key_meta_t job_meta;
 
   assign req_ready_o = !s1_valid_q && !rsp_valid_q;
   assign job_fire = req_valid_i && req_ready_o;
   assign job_read = (req_i.op == KS_READ);
 
+  // An elliptic-curve read needs an EC key bound to the job's curve entry.
+  // The type is checked with the owner, so a wrong key is refused in the
+  // same cycle as a foreign one.
   assign job_present = slot_present(job_slot_i) && ring_present(job_ring_i);
   assign job_owned = job_present && (state_q[job_slot_i] == SlotValid)
                    && (owner_q[job_slot_i] == job_ring_i);
-  assign job_read_ok = job_fire && job_read && job_owned && !zero_hit[job_slot_i];
+  assign job_typed = (meta_q[job_slot_i].kind == KIND_EC)
+                   && (meta_q[job_slot_i].binding == job_curve_i);
+  assign job_readable = job_owned && job_typed && !zero_hit[job_slot_i];
+  assign job_read_ok = job_fire && job_read && job_readable;
 
   // A ring reset zeroizes by the owners before its edge, so a keygen write of
   // that ring in the same edge is refused. Its job is stopped by the reset
@@ -147,6 +169,12 @@ module lzp_keystore
                       && (job_owned || state_q[job_slot_i] == SlotEmpty)
                       && !(first_accept && skey_slot == job_slot_i)
                       && !ring_reset_i[job_ring_i];
+
+  always_comb begin
+    job_meta         = '0;
+    job_meta.kind    = KIND_EC;
+    job_meta.binding = job_curve_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,34 +196,16 @@ module lzp_keystore
   // Secure load port
   // ===========================================================================
 
-  logic                       load_active_q;
-  logic                       drain_q;
-  load_mode_e                 load_mode_q;
-  slot_t                      load_slot_q;
-  ring_t                      load_ring_q;
-  logic       [BeatWidth-1:0] load_beats_q;
-  operand_t                   load_data_q;
-  logic                       load_pending_q;
-
-  logic                       skey_fire;
-  logic                       skey_first;
-  logic                       skey_ninth;
-  logic                       skey_present;
-  logic                       skey_waits;
-  logic                       skey_permitted;
-  logic                       first_struck;
-  logic                       load_killed;
-
-  // A ninth beat without last ends the load at once. The source's beats up
-  // to its last are then taken and dropped without a response, so that the
-  // port never waits on a source that overruns the slot.
-  assign skey_first = !load_active_q && !drain_q;
-  assign skey_ninth = load_active_q && (32'(load_beats_q) == KeyBeats - 1);
-  assign skey_slot = skey_i.slot;
+  logic skey_present;
+  logic skey_waits;
+  logic skey_permitted;
+  logic first_struck;
+  logic load_struck;
 
   // A first beat waits while its slot is scrubbing. A host or keygen write to
   // the slot that a first beat takes in the same cycle is refused instead, so
   // the port's ready does not wait on the other write paths.
+  assign skey_slot = skey_i.slot;
   assign skey_present = slot_present(skey_slot) && ring_present(skey_i.ring);
   assign skey_waits = skey_present && (state_q[skey_slot] == SlotScrubbing);
 
@@ -203,131 +213,40 @@ module lzp_keystore
   // the first beat is taken to follow that beat, so it aborts the load just
   // started. This keeps the register port's write decodes out of skey_ready_o.
   assign first_struck = zero_hit[skey_slot] || ring_reset_i[skey_i.ring];
+  assign load_struck = zero_hit[load_slot];
 
-  assign skey_permitted = skey_present
-                        && ((state_q[skey_slot] == SlotEmpty)
-                            || (state_q[skey_slot] == SlotValid
-                                && owner_q[skey_slot] == skey_i.ring));
+  assign skey_permitted = skey_present && kind_known(
+      skey_i.meta.kind
+  ) && ((state_q[skey_slot] == SlotEmpty) ||
+        (state_q[skey_slot] == SlotValid && owner_q[skey_slot] == skey_i.ring));
 
-  assign skey_ready_o = scrub_done_q && !load_pending_q && !(skey_first && skey_waits);
-  assign skey_fire = skey_valid_i && skey_ready_o;
-
-  assign load_killed = (load_active_q || load_pending_q)
-                     && load_mode_q == LoadAccepted && zero_hit[load_slot_q];
-
-  // load events of this cycle
-  logic load_complete;
-  logic load_abort;
-  logic load_end;
-  logic write_grant;
-  logic write_commit;
-
-  always_comb begin
-    first_accept  = skey_fire && skey_first && skey_permitted;
-    load_complete = 1'b0;
-    load_abort    = 1'b0;
-    load_end      = skey_fire && !drain_q && (skey_i.last || skey_ninth);
-
-    // a first beat that is also the last is scrubbed by the first-beat update
-    if (skey_fire && load_active_q && load_mode_q == LoadAccepted && !load_killed) begin
-      if (skey_ninth) begin
-        load_complete = skey_i.last;
-        load_abort    = !skey_i.last;
-      end else begin
-        load_abort = skey_i.last;
-      end
-    end
-  end
-
-  assign write_grant  = load_pending_q && !job_fire;
-  assign write_commit = write_grant && !load_killed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_active_q  <= 1'b0;
-      drain_q        <= 1'b0;
-      load_pending_q <= 1'b0;
-      load_mode_q    <= LoadAccepted;
-      load_beats_q   <= '0;
-      load_slot_q    <= '0;
-      load_ring_q    <= '0;
-    end else begin
-      if (skey_fire && skey_first) begin
-        load_active_q <= !skey_i.last;
-        load_slot_q   <= skey_slot;
-        load_ring_q   <= skey_i.ring;
-        load_beats_q  <= BeatWidth'(1);
-      end else if (skey_fire && load_active_q) begin
-        load_active_q <= !skey_i.last && !skey_ninth;
-        load_beats_q  <= load_beats_q + 1'b1;
-      end
-
-      if (skey_fire && skey_ninth && !skey_i.last) begin
-        drain_q <= 1'b1;
-      end else if (skey_fire && drain_q && skey_i.last) begin
-        drain_q <= 1'b0;
-      end
-
-      if (skey_fire && skey_first) begin
-        if (!skey_permitted) begin
-          load_mode_q <= LoadRefused;
-        end else if (skey_i.last || first_struck) begin
-          load_mode_q <= LoadAborted;
-        end else begin
-          load_mode_q <= LoadAccepted;
-        end
-      end else if (load_abort || load_killed) begin
-        load_mode_q <= LoadAborted;
-      end
-
-      if (load_complete) begin
-        load_pending_q <= 1'b1;
-      end else if (write_grant || load_killed) begin
-        load_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // Beats are gathered and written to the RAM as one word. The buffer is
-  // cleared when the load ends, so no key stays in it.
-  always_ff @(posedge clk_i) begin
-    if ((load_pending_q && (write_grant || load_killed)) || (load_end && !load_complete)) begin
-      load_data_q <= '0;
-    end else begin
-      for (int w = 0; w < KeyBeats; w++) begin
-        if (skey_fire && (skey_first ? (w == 0) : (load_active_q && 32'(load_beats_q) == w))) begin
-          load_data_q[w*WordWidth+:WordWidth] <= skey_i.data;
-        end
-      end
-    end
-  end
-
-  // one response per load
-  logic             skey_rsp_valid_q;
-  lzp_skey_status_e skey_rsp_status_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skey_rsp_valid_q  <= 1'b0;
-      skey_rsp_status_q <= SKEY_OK;
-    end else begin
-      skey_rsp_valid_q <= 1'b0;
-      if (load_pending_q && (write_grant || load_killed)) begin
-        skey_rsp_valid_q  <= 1'b1;
-        skey_rsp_status_q <= write_commit ? SKEY_OK : SKEY_ABORTED;
-      end else if (load_end && !load_complete) begin
-        skey_rsp_valid_q <= 1'b1;
-        if (skey_first) begin
-          skey_rsp_status_q <= skey_permitted ? SKEY_ABORTED : SKEY_REFUSED;
-        end else begin
-          skey_rsp_status_q <= (load_mode_q == LoadRefused) ? SKEY_REFUSED : SKEY_ABORTED;
-        end
-      end
-    end
-  end
-
-  assign skey_rsp_valid_o  = skey_rsp_valid_q;
-  assign skey_rsp_status_o = skey_rsp_status_q;
+  lzp_keystore_load u_load (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .skey_valid_i     (skey_valid_i),
+    .skey_ready_o     (skey_ready_o),
+    .skey_i           (skey_i),
+    .skey_rsp_valid_o (skey_rsp_valid_o),
+    .skey_rsp_status_o(skey_rsp_status_o),
+    .scrub_done_i     (scrub_done_q),
+    .first_waits_i    (skey_waits),
+    .first_permitted_i(skey_permitted),
+    .first_struck_i   (first_struck),
+    .load_struck_i    (load_struck),
+    .ram_busy_i       (job_fire),
+    .first_accept_o   (first_accept),
+    .first_scrub_o    (first_scrub),
+    .load_abort_o     (load_abort),
+    .write_commit_o   (write_commit),
+    .load_pending_o   (load_pending),
+    .load_held_o      (load_held),
+    .load_slot_o      (load_slot),
+    .load_ring_o      (load_ring),
+    .load_meta_o      (load_meta),
+    .load_data_o      (load_data),
+    .load_zero_o      (load_zero),
+    .load_zero_slot_o (load_zero_slot)
+  );
 
   // ===========================================================================
   // Host commit
@@ -339,14 +258,15 @@ module lzp_keystore
   logic hkey_done_q;
   logic hkey_ok_q;
 
-  assign hkey_ready_o = !job_fire && !load_pending_q;
+  assign hkey_ready_o = !job_fire && !load_pending;
   assign host_fire = hkey_valid_i && hkey_ready_o;
   assign host_present = slot_present(hkey_slot_i) && ring_present(hkey_ring_i);
   assign host_ok      = host_fire && scrub_done_q && host_present && !zero_hit[hkey_slot_i]
-                      && ((state_q[hkey_slot_i] == SlotEmpty)
-                          || (state_q[hkey_slot_i] == SlotValid
-                              && owner_q[hkey_slot_i] == hkey_ring_i))
-                      && !(first_accept && skey_slot == hkey_slot_i);
+                      && kind_known(
+      hkey_meta_i.kind
+  ) && ((state_q[hkey_slot_i] == SlotEmpty) ||
+        (state_q[hkey_slot_i] == SlotValid && owner_q[hkey_slot_i] == hkey_ring_i)) &&
+      !(first_accept && skey_slot == hkey_slot_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +301,7 @@ module lzp_keystore
   end
 
   assign scrub_any   = |scrubbing;
-  assign scrub_write = scrub_any && !job_fire && !load_pending_q && !host_fire;
+  assign scrub_write = scrub_any && !job_fire && !load_pending && !host_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,10 +332,10 @@ module lzp_keystore
       ram_wr_en   = job_write_ok;
       ram_addr    = job_slot_i;
       ram_wr_data = req_i.a;
-    end else if (load_pending_q) begin
+    end else if (load_pending) begin
       ram_wr_en   = write_commit;
-      ram_addr    = load_slot_q;
-      ram_wr_data = load_data_q;
+      ram_addr    = load_slot;
+      ram_wr_data = load_data;
     end else if (host_fire) begin
       ram_wr_en   = host_ok;
       ram_addr    = hkey_slot_i;
@@ -439,38 +359,79 @@ module lzp_keystore
   );
 
   // ===========================================================================
-  // Slot state
+  // Slot state and metadata
   // ===========================================================================
+
+  slot_state_e                   state_d    [NumSlots];
+  ring_t                         owner_d    [NumSlots];
+  lzp_key_meta_t                 meta_d     [NumSlots];
+  logic          [ NumSlots-1:0] ec_valid_d;
+  logic          [NumCurves-1:0] bound_d;
+
+  // The metadata is written with the key and cleared with it.
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      state_d[s] = state_q[s];
+      owner_d[s] = owner_q[s];
+      meta_d[s]  = meta_q[s];
+      if (zero_hit[s]) begin
+        state_d[s] = SlotScrubbing;
+        meta_d[s]  = '0;
+      end else if (scrub_write && scrub_slot == slot_t'(s)) begin
+        state_d[s] = SlotEmpty;
+        owner_d[s] = '0;
+        meta_d[s]  = '0;
+      end else if (first_accept && skey_slot == slot_t'(s)) begin
+        state_d[s] = first_scrub ? SlotScrubbing : SlotLoading;
+        owner_d[s] = skey_i.ring;
+        meta_d[s]  = '0;
+      end else if (load_abort && load_slot == slot_t'(s)) begin
+        state_d[s] = SlotScrubbing;
+        meta_d[s]  = '0;
+      end else if (write_commit && load_slot == slot_t'(s)) begin
+        state_d[s] = SlotValid;
+        owner_d[s] = load_ring;
+        meta_d[s]  = load_meta;
+      end else if (host_ok && hkey_slot_i == slot_t'(s)) begin
+        state_d[s] = SlotValid;
+        owner_d[s] = hkey_ring_i;
+        meta_d[s]  = hkey_meta_i;
+      end else if (job_write_ok && job_slot_i == slot_t'(s)) begin
+        state_d[s] = SlotValid;
+        owner_d[s] = job_ring_i;
+        meta_d[s]  = job_meta;
+      end
+    end
+  end
+
+  // An EC key binds its curve entry. The vector is registered from the next
+  // state, so it matches the slots in every cycle.
+  always_comb begin
+    bound_d = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      ec_valid_d[s] = (state_d[s] == SlotValid) && (meta_d[s].kind == KIND_EC)
+                    && (32'(meta_d[s].binding) < NumCurves);
+      if (ec_valid_d[s]) begin
+        bound_d[meta_d[s].binding[CurveWidth-1:0]] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSlots; s++) begin
         state_q[s] <= SlotScrubbing;
         owner_q[s] <= '0;
+        meta_q[s]  <= '0;
       end
+      bound_q <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
-        if (zero_hit[s]) begin
-          state_q[s] <= SlotScrubbing;
-        end else if (scrub_write && scrub_slot == slot_t'(s)) begin
-          state_q[s] <= SlotEmpty;
-          owner_q[s] <= '0;
-        end else if (first_accept && skey_slot == slot_t'(s)) begin
-          state_q[s] <= (skey_i.last || first_struck) ? SlotScrubbing : SlotLoading;
-          owner_q[s] <= skey_i.ring;
-        end else if (load_abort && load_slot_q == slot_t'(s)) begin
-          state_q[s] <= SlotScrubbing;
-        end else if (write_commit && load_slot_q == slot_t'(s)) begin
-          state_q[s] <= SlotValid;
-          owner_q[s] <= load_ring_q;
-        end else if (host_ok && hkey_slot_i == slot_t'(s)) begin
-          state_q[s] <= SlotValid;
-          owner_q[s] <= hkey_ring_i;
-        end else if (job_write_ok && job_slot_i == slot_t'(s)) begin
-          state_q[s] <= SlotValid;
-          owner_q[s] <= job_ring_i;
-        end
+        state_q[s] <= state_d[s];
+        owner_q[s] <= owner_d[s];
+        meta_q[s]  <= meta_d[s];
       end
+      bound_q <= bound_d;
     end
   end
 
@@ -480,6 +441,8 @@ module lzp_keystore
     assign slot_owner_o[s] = owner_q[s];
   end
 
+  assign entry_bound_o = bound_q;
+
   // ===========================================================================
   // Job response
   // ===========================================================================
@@ -488,7 +451,7 @@ module lzp_keystore
   // between the two cycles returns zero and an error instead of the key.
   logic s1_still_owned;
 
-  assign s1_still_owned = s1_ok_q && job_owned && !zero_hit[job_slot_i];
+  assign s1_still_owned = s1_ok_q && job_readable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -522,14 +485,7 @@ module lzp_keystore
   // Job slot loss
   // ===========================================================================
 
-  // An accepted load that ends without its key zeroizes its slot in the edge
-  // of its ending beat, or of its first beat when an event strikes it there.
-  logic  load_zero;
-  slot_t load_zero_slot;
-  logic  slot_lost_q;
-
-  assign load_zero      = (first_accept && (skey_i.last || first_struck)) || load_abort;
-  assign load_zero_slot = load_active_q ? load_slot_q : skey_slot;
+  logic slot_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,11 +513,6 @@ module lzp_keystore
   a_req_op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i |-> (req_i.op == KS_READ || req_i.op == KS_WRITE));
-  a_skey_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skey_valid_i && !skey_ready_o |=> skey_valid_i && $stable(
-      skey_i
-  ));
   a_hkey_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hkey_valid_i && !hkey_ready_o |=> hkey_valid_i);
@@ -575,33 +526,25 @@ module lzp_keystore
   a_read_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_read_q && s1_still_owned
-      |-> state_q[job_slot_i] == SlotValid && owner_q[job_slot_i] == job_ring_i);
+      |-> state_q[job_slot_i] == SlotValid && owner_q[job_slot_i] == job_ring_i
+          && meta_q[job_slot_i].kind == KIND_EC);
   a_missing_job_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_fire && !job_present |=> s1_valid_q && !s1_ok_q);
   a_missing_skey_refused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skey_fire && skey_first && !skey_present |-> !first_accept);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !skey_present |-> !first_accept);
+  a_unknown_kind_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !kind_known(
+      skey_i.meta.kind
+  ) |-> !first_accept);
   a_missing_host_refused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_fire && !host_present |-> !host_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    host_fire && (!host_present || !kind_known(
+      hkey_meta_i.kind
+  )) |-> !host_ok);
   a_error_data_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && rsp_o.flags[FlagError] |-> rsp_o.data == '0);
-
-  a_drain_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drain_q |-> !load_active_q && !load_pending_q);
-  a_overrun_ends_at_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skey_fire && skey_ninth && !skey_i.last
-      |=> skey_rsp_valid_o && skey_rsp_status_o != SKEY_OK && !load_active_q);
-  a_overrun_slot_zeroized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skey_fire && skey_ninth && !skey_i.last && load_mode_q == LoadAccepted
-      |=> state_q[load_slot_q] == SlotScrubbing);
-  a_drain_silent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skey_fire && drain_q |=> !skey_rsp_valid_o);
 
   // Every zeroization of the running job's slot raises the lost flag in its
   // edge, and nothing else does.
@@ -628,9 +571,6 @@ module lzp_keystore
   a_load_zero_scrubs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_zero_q |-> state_q[load_zero_slot_q] == SlotScrubbing);
-  a_first_struck_aborted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    first_accept && first_struck |=> load_mode_q == LoadAborted && !load_pending_q);
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_asserts
     a_owner_present :
@@ -638,10 +578,26 @@ module lzp_keystore
       (state_q[s] == SlotValid || state_q[s] == SlotLoading) |-> 32'(owner_q[s]) < NumRings);
     a_loading_is_load_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[s] == SlotLoading
-        |-> (load_active_q || load_pending_q) && load_mode_q == LoadAccepted
-            && load_slot_q == slot_t'(s));
+      state_q[s] == SlotLoading |-> load_held && load_slot == slot_t'(s));
+    a_meta_cleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[s] != SlotValid |-> meta_q[s] == '0);
   end
+
+  // the bound vector follows the slots
+  logic [NumCurves-1:0] bound_now;
+
+  always_comb begin
+    bound_now = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (state_q[s] == SlotValid && meta_q[s].kind == KIND_EC && 32'(meta_q[s].binding) < NumCurves) begin
+        bound_now[meta_q[s].binding[CurveWidth-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  a_bound_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_bound_o == bound_now);
 `endif
 
 endmodule

@@ -24,8 +24,9 @@ module lzp_seq
   output logic      idle_o,
 
   // controls from the host unit
-  input logic [Cfg.NumRings-1:0] kill_i,
-  input logic [Cfg.NumRings-1:0] curve_perm_i,
+  input logic [ Cfg.NumRings-1:0] kill_i,
+  input logic [ Cfg.NumRings-1:0] curve_perm_i,
+  input logic [Cfg.NumCurves-1:0] entry_bound_i,
 
   // running job, seen by the other units
   output logic     job_active_o,
@@ -124,6 +125,7 @@ module lzp_seq
     .idle_o           (idle_o),
     .kill_i           (kill_i),
     .curve_perm_i     (curve_perm_i),
+    .entry_bound_i    (entry_bound_i),
     .job_active_o     (job_active_o),
     .job_o            (job_o),
     .job_load_o       (job_load_o),

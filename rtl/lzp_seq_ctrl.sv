@@ -20,8 +20,9 @@ module lzp_seq_ctrl
   output lzp_done_t done_o,
   output logic      idle_o,
 
-  input logic [Cfg.NumRings-1:0] kill_i,
-  input logic [Cfg.NumRings-1:0] curve_perm_i,
+  input logic [ Cfg.NumRings-1:0] kill_i,
+  input logic [ Cfg.NumRings-1:0] curve_perm_i,
+  input logic [Cfg.NumCurves-1:0] entry_bound_i,
 
   // running job
   output logic       job_active_o,
@@ -105,6 +106,7 @@ module lzp_seq_ctrl
   logic              key_used_q;
   logic              refused_q;
   logic              perm_q;
+  logic              bound_q;
 
   // ===========================================================================
   // Early-end events
@@ -203,6 +205,12 @@ module lzp_seq_ctrl
                   && exp_bits != '0 && exp_bits <= mod_bits;
 
   assign is_load = (job_q.desc.opcode == OP_CURVE_LOAD);
+
+  // a valid EC slot bound to the entry that a new job names
+  logic next_bound;
+
+  assign next_bound = (32'(job_i.desc.curve) < Cfg.NumCurves)
+                    && entry_bound_i[job_i.desc.curve[CurveWidth-1:0]];
   assign is_x25519 = (job_q.desc.opcode == OP_X25519);
   assign curve_in_range = (32'(job_q.desc.curve) < Cfg.NumCurves);
 
@@ -216,7 +224,7 @@ module lzp_seq_ctrl
       check_status = ST_LENGTH_ERROR;
     end else if (!is_long && !curve_in_range) begin
       check_status = ST_BAD_CURVE;
-    end else if (is_load && !perm_q) begin
+    end else if (is_load && (!perm_q || bound_q)) begin
       check_status = ST_CURVE_ERROR;
     end else if (!is_load && !is_long && !curve_i.valid) begin
       check_status = ST_BAD_CURVE;
@@ -285,6 +293,7 @@ module lzp_seq_ctrl
       key_used_q <= 1'b0;
       refused_q  <= 1'b0;
       perm_q     <= 1'b0;
+      bound_q    <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -300,6 +309,7 @@ module lzp_seq_ctrl
         key_used_q <= 1'b0;
         refused_q  <= 1'b0;
         perm_q     <= curve_perm_i[job_i.ring];
+        bound_q    <= next_bound;
       end
 
       if (state_q == StCheck && settle_q != '0) settle_q <= settle_q - 1'b1;
@@ -335,8 +345,10 @@ module lzp_seq_ctrl
 
   // A permitted load invalidates its entry while the job is checked, so that
   // a kill before the program's first instruction leaves the entry invalid.
-  // The permission is sampled at acceptance for this and for the check.
-  assign load_open_o = (state_q == StCheck) && is_load && curve_in_range && perm_q;
+  // The permission and the key binding of the entry are sampled at acceptance
+  // for this and for the check. A slot bound after acceptance is caught at
+  // the commit instead.
+  assign load_open_o = (state_q == StCheck) && is_load && curve_in_range && perm_q && !bound_q;
 
   assign start_o = (state_q == StCheck) && settle_q == '0 && check_ok && !event_now;
   assign start_pc_o = entry_pc_i;
@@ -409,6 +421,8 @@ module lzp_seq_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) rf_scrub_o |-> drained_i && dma_idle_i);
   a_fault_zero_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_zero_o |=> !fault_zero_o);
+  a_bound_load_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_load && bound_q |-> !load_open_o && !start_o);
   a_open_before_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o && is_load |-> load_open_o);
   a_zeroized_job_status :

@@ -183,8 +183,9 @@ module lzp_seq_rom_curve
       // -----------------------------------------------------------------------
       // CURVE_LOAD: commit or discard
       // -----------------------------------------------------------------------
-      ClCommit + 0: data_o = ct(CT_COMMIT, None, None, CV_P, 0);
-      ClCommit + 1: data_o = fin(ST_OK);
+      ClCommit + 0: data_o = ct(CT_COMMIT, None, None, CV_P, MFl);
+      ClCommit + 1: data_o = jt(CdError, ClFail);
+      ClCommit + 2: data_o = fin(ST_OK);
       ClFail + 0:   data_o = ct(CT_ABORT, None, None, CV_P, 0);
       ClFail + 1:   data_o = fin(ST_CURVE_ERROR);
 

@@ -106,7 +106,7 @@ package lzp_seq_rom_pkg;
   localparam pc_t ClPrime = 11'd112;
   localparam pc_t ClMont = ClPrime + 11'd32;
   localparam pc_t ClCommit = 11'd176;
-  localparam pc_t ClFail = ClCommit + 11'd2;
+  localparam pc_t ClFail = ClCommit + 11'd3;
   localparam pc_t Ladder = 11'd192;
   localparam pc_t PmEntry = 11'd224;
   localparam pc_t PmCurve = PmEntry + 11'd3;

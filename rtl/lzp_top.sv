@@ -73,6 +73,8 @@ module lzp_top
   logic                                 hkey_ready;
   slot_t                                hkey_slot;
   ring_t                                hkey_ring;
+  lzp_key_meta_t                        hkey_meta;
+  logic             [Cfg.NumCurves-1:0] entry_bound;
   operand_t                             hkey_data;
   logic                                 hkey_done;
   logic                                 hkey_ok;
@@ -203,6 +205,7 @@ module lzp_top
     .hkey_ready_i     (hkey_ready),
     .hkey_slot_o      (hkey_slot),
     .hkey_ring_o      (hkey_ring),
+    .hkey_meta_o      (hkey_meta),
     .hkey_data_o      (hkey_data),
     .hkey_done_i      (hkey_done),
     .hkey_ok_i        (hkey_ok),
@@ -287,6 +290,7 @@ module lzp_top
     .idle_o           (engine_idle),
     .kill_i           (kill),
     .curve_perm_i     (curve_perm),
+    .entry_bound_i    (entry_bound),
     .job_active_o     (job_active),
     .job_o            (job),
     .job_load_o       (job_load),
@@ -524,6 +528,7 @@ module lzp_top
     .hkey_ready_o     (hkey_ready),
     .hkey_slot_i      (hkey_slot),
     .hkey_ring_i      (hkey_ring),
+    .hkey_meta_i      (hkey_meta),
     .hkey_data_i      (hkey_data),
     .hkey_done_o      (hkey_done),
     .hkey_ok_o        (hkey_ok),
@@ -538,6 +543,7 @@ module lzp_top
     .job_active_i     (job_active),
     .job_ring_i       (job.ring),
     .job_slot_i       (job.desc.key_slot[SlotWidth-1:0]),
+    .job_curve_i      (job.desc.curve[BindingWidth-1:0]),
     .fault_zero_i     (fault_zero),
     .job_slot_lost_o  (slot_lost),
     .req_valid_i      (dp_valid[int'(U_KEYS)]),
@@ -549,6 +555,7 @@ module lzp_top
     .slot_valid_o     (slot_valid),
     .slot_scrub_o     (slot_scrub),
     .slot_owner_o     (slot_owner),
+    .entry_bound_o    (entry_bound),
     .scrub_done_o     (scrub_done)
   );
 
@@ -557,20 +564,21 @@ module lzp_top
     .req_t(lzp_dp_req_t),
     .rsp_t(lzp_dp_rsp_t)
   ) u_curvetab (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .job_active_i(job_active),
-    .job_load_i  (job_load),
-    .load_open_i (load_open),
-    .job_curve_i (job.desc.curve[CurveWidth-1:0]),
-    .req_valid_i (dp_valid[int'(U_CTAB)]),
-    .req_ready_o (dp_ready[int'(U_CTAB)]),
-    .req_i       (dp_req),
-    .rsp_valid_o (dp_rsp_valid[int'(U_CTAB)]),
-    .rsp_ready_i (dp_rsp_ready[int'(U_CTAB)]),
-    .rsp_o       (dp_rsp[int'(U_CTAB)]),
-    .curve_o     (curve),
-    .valid_o     (curve_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .job_active_i (job_active),
+    .job_load_i   (job_load),
+    .load_open_i  (load_open),
+    .job_curve_i  (job.desc.curve[CurveWidth-1:0]),
+    .entry_bound_i(entry_bound),
+    .req_valid_i  (dp_valid[int'(U_CTAB)]),
+    .req_ready_o  (dp_ready[int'(U_CTAB)]),
+    .req_i        (dp_req),
+    .rsp_valid_o  (dp_rsp_valid[int'(U_CTAB)]),
+    .rsp_ready_i  (dp_rsp_ready[int'(U_CTAB)]),
+    .rsp_o        (dp_rsp[int'(U_CTAB)]),
+    .curve_o      (curve),
+    .valid_o      (curve_valid)
   );
 
   // ===========================================================================

@@ -164,6 +164,7 @@ struct Bench {
     dut->job_load_i = 0;
     dut->load_open_i = 0;
     dut->job_curve_i = 0;
+    dut->entry_bound_i = 0;
     clock.reset(1);
   }
 
@@ -471,6 +472,31 @@ int main(int argc, char **argv) {
     b.start_job(11, false);
     Rsp rd = b.op(kOpRead, 3);
     return committed && !r.error && invalid && !dut->cv_valid_o && rd.error;
+  });
+
+  // A slot bound to the entry that becomes valid during the load fails the
+  // commit, and a bound slot of another entry does not.
+  run("commit of an entry bound during the load is refused", [&] {
+    auto load = [&](int e) {
+      b.start_job(e, true);
+      b.op(kOpHeader, 0, header_bytes(curves[0].header));
+      b.op(kOpWrite, kCvP, from_bn(curves[0].p));
+      b.op(kOpWrite, kCvN, from_bn(curves[0].n));
+      b.op(kOpWrite, kCvHn, from_bn(curves[0].hn));
+    };
+    load(12);
+    dut->entry_bound_i = 1u << 12;
+    Rsp bound = b.op(kOpCommit);
+    bool left_invalid = !((dut->valid_o >> 12) & 1);
+    dut->entry_bound_i = 0;
+    b.start_job(12, false);
+    bool reads_invalid = !dut->cv_valid_o && b.op(kOpRead, kCvP).error;
+    load(12);
+    dut->entry_bound_i = 1u << 3;
+    Rsp other = b.op(kOpCommit);
+    bool valid_after = (dut->valid_o >> 12) & 1;
+    dut->entry_bound_i = 0;
+    return bound.error && left_invalid && reads_invalid && !other.error && valid_after;
   });
 
   // The curve-load program starts with an abort, so the abort must clear what

@@ -12,6 +12,7 @@ module ct_tb_top
   input  logic                   job_load_i,
   input  logic                   load_open_i,
   input  curve_idx_t             job_curve_i,
+  input  logic [15:0]            entry_bound_i,
 
   input  logic                   req_valid_i,
   output logic                   req_ready_o,
@@ -69,6 +70,7 @@ module ct_tb_top
     .job_load_i  (job_load_i),
     .load_open_i (load_open_i),
     .job_curve_i (job_curve_i),
+    .entry_bound_i(entry_bound_i),
     .req_valid_i (req_valid_i),
     .req_ready_o (req_ready_o),
     .req_i       (req),

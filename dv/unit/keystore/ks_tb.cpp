@@ -23,6 +23,14 @@ constexpr int kStatusAborted = 2;
 constexpr int kOpRead = 0;
 constexpr int kOpWrite = 1;
 constexpr int kFlagError = 3;
+constexpr int kKindEc = 0;
+constexpr int kKindFfdh = 3;
+constexpr int kKindCont = 4;
+
+// lzp_key_meta_t: kind [13:11], binding [10:5], span [4:0]
+constexpr uint32_t meta(int kind, int binding, int span = 0) {
+  return (uint32_t(kind) << 11) | (uint32_t(binding) << 5) | uint32_t(span);
+}
 
 using Key = std::array<uint64_t, kBeats>;
 
@@ -77,6 +85,11 @@ struct Bench {
   int hkey_dones = 0;
   bool hkey_last_ok = false;
 
+  // metadata of the next writes and the curve byte of the next job
+  uint32_t host_meta = 0;
+  uint32_t load_meta = 0;
+  int job_curve = 0;
+
   bool backpressure = false;
   std::mt19937_64 stall_rng{7};
 
@@ -95,6 +108,9 @@ struct Bench {
     dut->fault_zero_i = 0;
     dut->req_valid_i = 0;
     dut->rsp_ready_i = 0;
+    dut->hkey_meta_i = host_meta;
+    dut->skey_meta_i = load_meta;
+    dut->job_curve_i = job_curve;
   }
 
   void reset() {
@@ -136,6 +152,7 @@ struct Bench {
   bool host_commit(int slot, int ring, const Key &k) {
     dut->hkey_slot_i = slot;
     dut->hkey_ring_i = ring;
+    dut->hkey_meta_i = host_meta;
     put(dut->hkey_data_i, k);
     int before = hkey_dones;
     if (lzp_tb::send(*this, dut->hkey_valid_i, dut->hkey_ready_o, 199) < 0) fail("host commit never accepted");
@@ -147,6 +164,7 @@ struct Bench {
   int skey_beat(int slot, int ring, uint64_t data, bool last) {
     dut->skey_slot_i = slot;
     dut->skey_ring_i = ring;
+    dut->skey_meta_i = load_meta;
     dut->skey_data_i = data;
     dut->skey_last_i = last;
     int waited = lzp_tb::send(*this, dut->skey_valid_i, dut->skey_ready_o, 499);
@@ -174,6 +192,7 @@ struct Bench {
     dut->job_active_i = 1;
     dut->job_ring_i = ring;
     dut->job_slot_i = slot;
+    dut->job_curve_i = job_curve;
     dut->req_op_i = op;
     dut->req_dst_i = 17;
     put(dut->req_a_i, a);
@@ -945,6 +964,193 @@ int main(int argc, char **argv) {
     bool host_refused = !dut->hkey_ok_o;
     b.wait_scrub_done();
     return host_refused && !b.valid(52);
+  });
+
+  // ===========================================================================
+  // Metadata and the EC read rule
+  // ===========================================================================
+
+  auto fresh = [&](std::initializer_list<int> slots) {
+    dut->job_active_i = 0;
+    for (int s : slots) b.zeroize(s);
+    b.wait_scrub_done();
+  };
+
+  auto bound = [&](int entry) { return ((dut->entry_bound_o >> entry) & 1) != 0; };
+
+  run("each writer's metadata binds the EC key to its entry", [&] {
+    fresh({12, 13, 14});
+    Key kh = random_key(rng);
+    Key ks = random_key(rng);
+    Key kg = random_key(rng);
+    b.host_meta = meta(kKindEc, 5);
+    bool host_ok = b.host_commit(12, 1, kh);
+    b.load_meta = meta(kKindEc, 7);
+    int st = b.secure_load(13, 1, ks);
+    b.job_curve = 9;
+    JobRsp w = b.job(kOpWrite, 1, 14, kg);
+    b.host_meta = 0;
+    b.load_meta = 0;
+    bool ok = host_ok && st == kStatusOk && !w.error;
+    ok &= bound(5) && bound(7) && bound(9);
+    for (int curve : {5, 7, 9, 0}) {
+      b.job_curve = curve;
+      for (int slot : {12, 13, 14}) {
+        JobRsp r = b.job(kOpRead, 1, slot);
+        bool match = (slot == 12 && curve == 5) || (slot == 13 && curve == 7) ||
+                     (slot == 14 && curve == 9);
+        const Key &want = slot == 12 ? kh : slot == 13 ? ks : kg;
+        if (match) {
+          ok &= !r.error && r.data == want;
+        } else {
+          ok &= r.error && is_zero(r.data);
+        }
+      }
+    }
+    b.job_curve = 0;
+    return ok;
+  });
+
+  run("EC reads refuse every other kind", [&] {
+    fresh({15});
+    bool ok = true;
+    for (int kind : {1, 2, kKindFfdh, kKindCont}) {
+      b.host_meta = meta(kind, 0, 4);
+      ok &= b.host_commit(15, 2, random_key(rng));
+      JobRsp r = b.job(kOpRead, 2, 15);
+      ok &= r.error && is_zero(r.data);
+    }
+    b.host_meta = meta(kKindEc, 0);
+    Key k = random_key(rng);
+    ok &= b.host_commit(15, 2, k);
+    JobRsp r = b.job(kOpRead, 2, 15);
+    b.host_meta = 0;
+    return ok && !r.error && r.data == k;
+  });
+
+  run("kinds 5 to 7 are refused and change nothing", [&] {
+    fresh({16, 17});
+    Key k16 = random_key(rng);
+    Key k17 = random_key(rng);
+    b.host_meta = meta(kKindEc, 3);
+    b.load_meta = meta(kKindEc, 4);
+    bool setup = b.host_commit(16, 2, k16) && b.secure_load(17, 2, k17) == kStatusOk;
+    bool ok = setup;
+    for (int kind = 5; kind < 8; kind++) {
+      b.host_meta = meta(kind, 3);
+      ok &= !b.host_commit(16, 2, random_key(rng));
+      ok &= !b.host_commit(18, 2, random_key(rng));
+      b.load_meta = meta(kind, 4);
+      ok &= b.secure_load(17, 2, random_key(rng)) == kStatusRefused;
+      ok &= b.secure_load(18, 2, random_key(rng)) == kStatusRefused;
+    }
+    b.host_meta = 0;
+    b.load_meta = 0;
+    ok &= !b.valid(18) && !b.scrubbing(18) && bound(3) && bound(4);
+    b.job_curve = 3;
+    JobRsp r16 = b.job(kOpRead, 2, 16);
+    b.job_curve = 4;
+    JobRsp r17 = b.job(kOpRead, 2, 17);
+    b.job_curve = 0;
+    return ok && !r16.error && r16.data == k16 && !r17.error && r17.data == k17;
+  });
+
+  run("EC refusal answers in the cycle of a foreign-slot refusal", [&] {
+    fresh({19});
+    b.host_meta = meta(kKindEc, 6);
+    b.host_commit(19, 4, random_key(rng));
+    b.host_meta = 0;
+    bool ok = true;
+    // a foreign ring, a wrong binding and the right binding, in that order
+    const int rings[] = {5, 4, 4};
+    const int curves[] = {6, 2, 6};
+    for (int i = 0; i < 3; i++) {
+      dut->job_active_i = 1;
+      dut->job_ring_i = rings[i];
+      dut->job_slot_i = 19;
+      dut->job_curve_i = curves[i];
+      dut->req_valid_i = 1;
+      dut->req_op_i = kOpRead;
+      dut->eval();
+      ok &= dut->req_ready_o;
+      b.tick();
+      dut->req_valid_i = 0;
+      int latency = 1;
+      for (; latency < 10; latency++) {
+        dut->eval();
+        if (dut->rsp_valid_o) break;
+        b.tick();
+      }
+      bool error = (dut->rsp_flags_o >> kFlagError) & 1;
+      ok &= latency == 2 && error == (i < 2);
+      dut->rsp_ready_i = 1;
+      b.tick();
+      dut->rsp_ready_i = 0;
+    }
+    dut->job_curve_i = 0;
+    return ok;
+  });
+
+  run("bound vector follows writes, loads, zeroization and resets", [&] {
+    // entries 10 to 15 are free of the earlier cases' keys
+    constexpr uint32_t kHigh = 0xfc00u;
+    fresh({20, 21, 22, 23});
+    bool ok = (dut->entry_bound_o & kHigh) == 0;
+    b.host_meta = meta(kKindEc, 10);
+    ok &= b.host_commit(20, 3, random_key(rng)) && bound(10);
+    // binding above the curve entries binds nothing
+    b.host_meta = meta(kKindEc, 40);
+    ok &= b.host_commit(21, 3, random_key(rng));
+    ok &= (dut->entry_bound_o & kHigh) == (1u << 10);
+    // a loading slot does not bind, and its load's metadata binds at the end
+    b.load_meta = meta(kKindEc, 11);
+    Key k = random_key(rng);
+    for (int i = 0; i < kBeats - 1; i++) b.skey_beat(21, 3, k[i], false);
+    ok &= !bound(11);
+    b.skey_beat(21, 3, k[kBeats - 1], true);
+    ok &= b.skey_response() == kStatusOk && bound(11);
+    // an overwrite by another kind unbinds
+    b.host_meta = meta(kKindFfdh, 10, 4);
+    ok &= b.host_commit(20, 3, random_key(rng)) && !bound(10);
+    // zeroization and ring resets unbind
+    b.host_meta = meta(kKindEc, 12);
+    ok &= b.host_commit(22, 6, random_key(rng)) && bound(12);
+    b.host_meta = meta(kKindEc, 13);
+    ok &= b.host_commit(23, 3, random_key(rng)) && bound(13);
+    b.zeroize(22);
+    ok &= !bound(12);
+    b.ring_reset(3);
+    ok &= (dut->entry_bound_o & kHigh) == 0;
+    // an aborted load over a bound slot unbinds it at the first beat
+    b.wait_scrub_done();
+    b.host_meta = meta(kKindEc, 14);
+    ok &= b.host_commit(22, 6, random_key(rng)) && bound(14);
+    b.load_meta = meta(kKindEc, 14);
+    b.skey_beat(22, 6, 1, false);
+    ok &= !bound(14);
+    b.skey_beat(22, 6, 2, true);
+    ok &= b.skey_response() == kStatusAborted && !bound(14);
+    b.host_meta = 0;
+    b.load_meta = 0;
+    b.wait_scrub_done();
+    return ok;
+  });
+
+  run("keygen write binds the job's entry, overwrite rebinds", [&] {
+    fresh({26});
+    b.job_curve = 2;
+    JobRsp w1 = b.job(kOpWrite, 7, 26, random_key(rng));
+    bool first = !w1.error && bound(2);
+    b.job_curve = 15;
+    Key k = random_key(rng);
+    JobRsp w2 = b.job(kOpWrite, 7, 26, k);
+    bool second = !w2.error && !bound(2) && bound(15);
+    JobRsp r = b.job(kOpRead, 7, 26);
+    b.job_curve = 2;
+    JobRsp r_old = b.job(kOpRead, 7, 26);
+    b.job_curve = 0;
+    dut->job_active_i = 0;
+    return first && second && !r.error && r.data == k && r_old.error;
   });
 
   // ===========================================================================

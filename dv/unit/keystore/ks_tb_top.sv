@@ -12,6 +12,7 @@ module ks_tb_top
   output logic                   hkey_ready_o,
   input  slot_t                  hkey_slot_i,
   input  ring_t                  hkey_ring_i,
+  input  logic [13:0]            hkey_meta_i,
   input  operand_t               hkey_data_i,
   output logic                   hkey_done_o,
   output logic                   hkey_ok_o,
@@ -20,6 +21,7 @@ module ks_tb_top
   output logic                   skey_ready_o,
   input  slot_t                  skey_slot_i,
   input  ring_t                  skey_ring_i,
+  input  logic [13:0]            skey_meta_i,
   input  logic [WordWidth-1:0]   skey_data_i,
   input  logic                   skey_last_i,
   output logic                   skey_rsp_valid_o,
@@ -32,6 +34,7 @@ module ks_tb_top
   input  logic                   job_active_i,
   input  ring_t                  job_ring_i,
   input  slot_t                  job_slot_i,
+  input  logic [5:0]             job_curve_i,
   input  logic                   fault_zero_i,
   output logic                   job_slot_lost_o,
 
@@ -51,6 +54,7 @@ module ks_tb_top
   output logic [63:0]            slot_valid_o,
   output logic [63:0]            slot_scrub_o,
   output logic [255:0]           slot_owner_o,
+  output logic [15:0]            entry_bound_o,
   output logic                   scrub_done_o
 );
 
@@ -64,6 +68,7 @@ module ks_tb_top
     skey      = '0;
     skey.slot = skey_slot_i;
     skey.ring = skey_ring_i;
+    skey.meta = skey_meta_i;
     skey.data = skey_data_i;
     skey.last = skey_last_i;
     req       = '0;
@@ -79,6 +84,7 @@ module ks_tb_top
     .hkey_ready_o     (hkey_ready_o),
     .hkey_slot_i      (hkey_slot_i),
     .hkey_ring_i      (hkey_ring_i),
+    .hkey_meta_i      (hkey_meta_i),
     .hkey_data_i      (hkey_data_i),
     .hkey_done_o      (hkey_done_o),
     .hkey_ok_o        (hkey_ok_o),
@@ -93,6 +99,7 @@ module ks_tb_top
     .job_active_i     (job_active_i),
     .job_ring_i       (job_ring_i),
     .job_slot_i       (job_slot_i),
+    .job_curve_i      (job_curve_i),
     .fault_zero_i     (fault_zero_i),
     .job_slot_lost_o  (job_slot_lost_o),
     .req_valid_i      (req_valid_i),
@@ -104,6 +111,7 @@ module ks_tb_top
     .slot_valid_o     (slot_valid_o),
     .slot_scrub_o     (slot_scrub_o),
     .slot_owner_o     (owner),
+    .entry_bound_o    (entry_bound_o),
     .scrub_done_o     (scrub_done_o)
   );
 

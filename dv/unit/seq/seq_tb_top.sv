@@ -438,6 +438,11 @@ module seq_tb_top
     .bn_req_o      ()
   );
 
+  // window keys are EC keys bound to curve entry 0
+  lzp_key_meta_t hkey_meta;
+
+  assign hkey_meta = '0;
+
   lzp_keystore u_keystore (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -445,6 +450,7 @@ module seq_tb_top
     .hkey_ready_o     (hkey_ready_o),
     .hkey_slot_i      (hkey_slot_i),
     .hkey_ring_i      (hkey_ring_i),
+    .hkey_meta_i      (hkey_meta),
     .hkey_data_i      (hkey_data_i),
     .hkey_done_o      (hkey_done_o),
     .hkey_ok_o        (hkey_ok_o),
@@ -459,6 +465,7 @@ module seq_tb_top
     .job_active_i     (job_active_o),
     .job_ring_i       (job_running.ring),
     .job_slot_i       (job_running.desc.key_slot[SlotWidth-1:0]),
+    .job_curve_i      (job_running.desc.curve[BindingWidth-1:0]),
     .fault_zero_i     (fault_zero),
     .job_slot_lost_o  (ks_slot_lost),
     .req_valid_i      (dp_valid_o[U_KEYS]),
@@ -470,6 +477,7 @@ module seq_tb_top
     .slot_valid_o     (),
     .slot_scrub_o     (),
     .slot_owner_o     (),
+    .entry_bound_o    (),
     .scrub_done_o     (ks_scrub_done_o)
   );
 
