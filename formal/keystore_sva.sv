@@ -130,6 +130,7 @@ module lzp_keystore_sva
   logic  zero_now;
   logic  owned_now;
   logic  req_s1_q;
+  logic  span_q;
   logic  read_s1_q;
   logic  read_ok_s1_q;
   logic  written_s1_q;
@@ -147,6 +148,7 @@ module lzp_keystore_sva
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_s1_q       <= 1'b0;
+      span_q         <= 1'b0;
       read_s1_q      <= 1'b0;
       read_ok_s1_q   <= 1'b0;
       written_s1_q   <= 1'b0;
@@ -156,6 +158,9 @@ module lzp_keystore_sva
       written_s2_q   <= 1'b0;
     end else begin
       req_s1_q       <= req_valid_i && req_ready_o;
+      if (req_valid_i && req_ready_o) begin
+        span_q <= req_op == KS_SPAN || req_op == KS_SPANW;
+      end
       read_s1_q      <= req_valid_i && req_ready_o && req_op == KS_READ;
       read_ok_s1_q   <= owned_now;
       written_s1_q   <= writer[job_slot_i] == job_ring_i;
@@ -199,8 +204,10 @@ module lzp_keystore_sva
   // Assertions
   // ===========================================================================
 
+  // A span answer carries its length in the low bits and nothing above.
   key_only_to_owner : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_valid_o && rsp_data != '0 |-> read_s2_q && read_ok_s2_q);
+    rsp_valid_o && rsp_data != '0 |-> (read_s2_q && read_ok_s2_q)
+                                      || (span_q && rsp_data[OperandWidth-1:KeySpanWidth] == '0));
   key_of_own_ring : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o && read_s2_q && rsp_data != '0 |-> written_s2_q);
   // An owned slot can still be refused for its kind or binding.

@@ -30,6 +30,7 @@ rtl/lzp_inv_divstep.sv
 rtl/lzp_inv.sv
 rtl/lzp_rand.sv
 rtl/lzp_keystore_load.sv
+rtl/lzp_keystore_span.sv
 rtl/lzp_keystore.sv
 rtl/lzp_curvetab.sv
 rtl/lzp_bn_mem.sv

@@ -34,21 +34,31 @@ module lzp_keystore
   input slot_t                    zero_slot_i,
   input logic  [Cfg.NumRings-1:0] ring_reset_i,
 
-  // running job
-  input  logic                     job_active_i,
-  input  ring_t                    job_ring_i,
-  input  slot_t                    job_slot_i,
-  input  logic  [BindingWidth-1:0] job_curve_i,
-  input  logic                     fault_zero_i,
-  output logic                     job_slot_lost_o,
+  // running job and the slots of its span
+  input  logic                         job_active_i,
+  input  ring_t                        job_ring_i,
+  input  slot_t                        job_slot_i,
+  input  span_len_t                    job_span_len_i,
+  input  logic      [BindingWidth-1:0] job_curve_i,
+  input  logic                         fault_zero_i,
+  output logic                         job_slot_lost_o,
 
-  // sequencer reads (KS_READ) and keygen writes (KS_WRITE)
+  // sequencer requests (KS_READ, KS_WRITE, KS_SPAN, KS_SPANW)
   input  logic req_valid_i,
   output logic req_ready_o,
   input  req_t req_i,
   output logic rsp_valid_o,
   input  logic rsp_ready_i,
   output rsp_t rsp_o,
+
+  // span words to and from bnmem, dropped by a long flush
+  input  logic         span_flush_i,
+  output logic         span_rd_valid_o,
+  input  logic         span_rd_ready_i,
+  output lzp_ks_word_t span_rd_o,
+  input  logic         span_wr_valid_i,
+  output logic         span_wr_ready_o,
+  input  lzp_ks_word_t span_wr_i,
 
   // status for the register map and the curve table
   output logic  [ Cfg.NumSlots-1:0] slot_valid_o,
@@ -61,6 +71,7 @@ module lzp_keystore
   localparam int unsigned NumSlots = Cfg.NumSlots;
   localparam int unsigned NumRings = Cfg.NumRings;
   localparam int unsigned NumCurves = Cfg.NumCurves;
+  localparam int unsigned KsCheckBindingBit = 11;
 
   // A smaller build refuses every slot and ring number it lacks, so no
   // index into the slot state or the key RAM wraps onto another slot.
@@ -83,9 +94,9 @@ module lzp_keystore
     SlotScrubbing = 2'd3
   } slot_state_e;
 
-  slot_state_e                   state_q        [NumSlots];
-  ring_t                         owner_q        [NumSlots];
-  lzp_key_meta_t                 meta_q         [NumSlots];
+  slot_state_e                   state_q           [NumSlots];
+  ring_t                         owner_q           [NumSlots];
+  lzp_key_meta_t                 meta_q            [NumSlots];
   logic          [NumCurves-1:0] bound_q;
   logic                          scrub_done_q;
 
@@ -104,21 +115,56 @@ module lzp_keystore
   logic                          load_zero;
   slot_t                         load_zero_slot;
 
+  // span requests
+  logic                          span_busy;
+  logic          [ NumSlots-1:0] span_lock;
+  logic          [ NumSlots-1:0] span_claim;
+  logic                          span_answer;
+  logic                          span_error;
+  span_len_t                     span_len;
+  logic                          span_ram_rd;
+  logic                          span_ram_wr;
+  slot_t                         span_ram_addr;
+  operand_t                      span_ram_data;
+  lzp_key_meta_t                 span_ram_meta;
+  logic                          span_ram;
+
   // ===========================================================================
   // Zeroize sources
   // ===========================================================================
 
   logic          [ NumSlots-1:0] zero_hit;
   logic          [ NumSlots-1:0] job_may_write;
+  logic          [ NumSlots-1:0] job_window;
+  logic          [ NumSlots-1:0] job_window_q;
+  slot_t                         job_window_slot_q;
+  span_len_t                     job_slots;
 
-  // A fault zeroizes the job's slot only where the job's ring could write
-  // it, so a job that names another ring's slot leaves that key alone.
+  // The job's slots are its key slot and the rest of its span. The span part
+  // is registered from the sequencer's length, and a passed span check
+  // claims the span in its own edge.
+  assign job_slots = (job_span_len_i == '0) ? span_len_t'(1) : job_span_len_i;
+  assign job_window = (NumSlots'(1) << job_slot_i) | span_claim
+                    | ((job_window_slot_q == job_slot_i) ? job_window_q : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_window_q      <= '0;
+      job_window_slot_q <= '0;
+    end else begin
+      job_window_q      <= job_active_i ? ~({NumSlots{1'b1}} << job_slots) << job_slot_i : '0;
+      job_window_slot_q <= job_slot_i;
+    end
+  end
+
+  // A fault zeroizes the job's slots only where the job's ring could write
+  // them, so a job that names another ring's slot leaves that key alone.
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       job_may_write[s] = (state_q[s] == SlotEmpty)
                        || (state_q[s] == SlotValid && owner_q[s] == job_ring_i);
       zero_hit[s] = (zero_valid_i && zero_slot_i == slot_t'(s))
-                  || (fault_zero_i && job_slot_i == slot_t'(s) && job_may_write[s])
+                  || (fault_zero_i && job_window[s] && job_may_write[s])
                   || (ring_reset_i[owner_q[s]]
                       && (state_q[s] == SlotValid || state_q[s] == SlotLoading));
     end
@@ -139,6 +185,8 @@ module lzp_keystore
 
   logic          job_fire;
   logic          job_read;
+  logic          job_write;
+  logic          job_span;
   logic          job_present;
   logic          job_owned;
   logic          job_typed;
@@ -147,9 +195,11 @@ module lzp_keystore
   logic          job_write_ok;
   lzp_key_meta_t job_meta;
 
-  assign req_ready_o = !s1_valid_q && !rsp_valid_q;
+  assign req_ready_o = !s1_valid_q && !rsp_valid_q && !span_busy;
   assign job_fire = req_valid_i && req_ready_o;
   assign job_read = (req_i.op == KS_READ);
+  assign job_write = (req_i.op == KS_WRITE);
+  assign job_span = (req_i.op == KS_SPAN) || (req_i.op == KS_SPANW);
 
   // An elliptic-curve read needs an EC key bound to the job's curve entry.
   // The type is checked with the owner, so a wrong key is refused in the
@@ -165,7 +215,7 @@ module lzp_keystore
   // A ring reset zeroizes by the owners before its edge, so a keygen write of
   // that ring in the same edge is refused. Its job is stopped by the reset
   // and its key must not outlive it.
-  assign job_write_ok = job_fire && !job_read && job_present && !zero_hit[job_slot_i]
+  assign job_write_ok = job_fire && job_write && job_present && !zero_hit[job_slot_i]
                       && (job_owned || state_q[job_slot_i] == SlotEmpty)
                       && !(first_accept && skey_slot == job_slot_i)
                       && !ring_reset_i[job_ring_i];
@@ -183,7 +233,7 @@ module lzp_keystore
       s1_ok_q    <= 1'b0;
       s1_dst_q   <= '0;
     end else begin
-      s1_valid_q <= job_fire;
+      s1_valid_q <= job_fire && !job_span;
       if (job_fire) begin
         s1_read_q <= job_read;
         s1_ok_q   <= job_read ? job_read_ok : job_write_ok;
@@ -207,7 +257,7 @@ module lzp_keystore
   // the port's ready does not wait on the other write paths.
   assign skey_slot = skey_i.slot;
   assign skey_present = slot_present(skey_slot) && ring_present(skey_i.ring);
-  assign skey_waits = skey_present && (state_q[skey_slot] == SlotScrubbing);
+  assign skey_waits = skey_present && (state_q[skey_slot] == SlotScrubbing || span_lock[skey_slot]);
 
   // A zeroization of the slot or a reset of the load's ring in the edge of
   // the first beat is taken to follow that beat, so it aborts the load just
@@ -233,7 +283,7 @@ module lzp_keystore
     .first_permitted_i(skey_permitted),
     .first_struck_i   (first_struck),
     .load_struck_i    (load_struck),
-    .ram_busy_i       (job_fire),
+    .ram_busy_i       (job_fire || span_ram),
     .first_accept_o   (first_accept),
     .first_scrub_o    (first_scrub),
     .load_abort_o     (load_abort),
@@ -258,7 +308,7 @@ module lzp_keystore
   logic hkey_done_q;
   logic hkey_ok_q;
 
-  assign hkey_ready_o = !job_fire && !load_pending;
+  assign hkey_ready_o = !job_fire && !load_pending && !span_busy;
   assign host_fire = hkey_valid_i && hkey_ready_o;
   assign host_present = slot_present(hkey_slot_i) && ring_present(hkey_ring_i);
   assign host_ok      = host_fire && scrub_done_q && host_present && !zero_hit[hkey_slot_i]
@@ -301,7 +351,7 @@ module lzp_keystore
   end
 
   assign scrub_any   = |scrubbing;
-  assign scrub_write = scrub_any && !job_fire && !load_pending && !host_fire;
+  assign scrub_write = scrub_any && !job_fire && !load_pending && !host_fire && !span_ram;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -314,6 +364,67 @@ module lzp_keystore
   assign scrub_done_o = scrub_done_q;
 
   // ===========================================================================
+  // Spans
+  // ===========================================================================
+
+  logic     [NumSlots-1:0] slot_valid;
+  logic     [NumSlots-1:0] slot_owned;
+  logic     [NumSlots-1:0] slot_writable;
+  operand_t                ram_rd_data;
+
+  // A span write is judged by the ownership rule of KS_WRITE on every slot.
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_valid[s] = (state_q[s] == SlotValid);
+      slot_owned[s] = (owner_q[s] == job_ring_i);
+      slot_writable[s] = job_may_write[s] && !zero_hit[s] && ring_present(job_ring_i) &&
+          !(first_accept && skey_slot == slot_t'(s)) && !ring_reset_i[job_ring_i];
+    end
+  end
+
+  lzp_keystore_span #(
+    .Cfg(Cfg)
+  ) u_span (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .start_i              (job_fire && job_span),
+    .start_write_i        (req_i.op == KS_SPANW),
+    .start_kind_i         (lzp_key_kind_e'(req_i.imm[KsKindLsb+:3])),
+    .start_len_i          (req_i.b[KsSpanLsb+:KeySpanWidth]),
+    .start_binding_i      (req_i.b[KsBindingLsb+:BindingWidth]),
+    .start_check_binding_i(req_i.b[KsCheckBindingBit]),
+    .flush_i              (span_flush_i),
+    .job_active_i         (job_active_i),
+    .job_slot_i           (job_slot_i),
+    .slot_valid_i         (slot_valid),
+    .slot_owned_i         (slot_owned),
+    .slot_writable_i      (slot_writable),
+    .slot_zero_i          (zero_hit),
+    .slot_meta_i          (meta_q),
+    .ring_reset_i         (ring_reset_i[job_ring_i]),
+    .busy_o               (span_busy),
+    .lock_o               (span_lock),
+    .claim_o              (span_claim),
+    .answer_valid_o       (span_answer),
+    .answer_error_o       (span_error),
+    .answer_len_o         (span_len),
+    .ram_rd_o             (span_ram_rd),
+    .ram_wr_o             (span_ram_wr),
+    .ram_addr_o           (span_ram_addr),
+    .ram_wr_data_o        (span_ram_data),
+    .ram_wr_meta_o        (span_ram_meta),
+    .ram_rd_data_i        (ram_rd_data),
+    .rd_valid_o           (span_rd_valid_o),
+    .rd_ready_i           (span_rd_ready_i),
+    .rd_word_o            (span_rd_o),
+    .wr_valid_i           (span_wr_valid_i),
+    .wr_ready_o           (span_wr_ready_o),
+    .wr_word_i            (span_wr_i)
+  );
+
+  assign span_ram = span_ram_rd || span_ram_wr;
+
+  // ===========================================================================
   // Key RAM
   // ===========================================================================
 
@@ -321,14 +432,19 @@ module lzp_keystore
   logic     ram_wr_en;
   slot_t    ram_addr;
   operand_t ram_wr_data;
-  operand_t ram_rd_data;
 
+  // Span reads and writes of the job come first, as its KS_READ does.
   always_comb begin
     ram_rd_en   = job_read_ok;
     ram_wr_en   = 1'b0;
     ram_addr    = scrub_slot;
     ram_wr_data = '0;
-    if (job_fire) begin
+    if (span_ram) begin
+      ram_rd_en   = span_ram_rd;
+      ram_wr_en   = span_ram_wr;
+      ram_addr    = span_ram_addr;
+      ram_wr_data = span_ram_data;
+    end else if (job_fire) begin
       ram_wr_en   = job_write_ok;
       ram_addr    = job_slot_i;
       ram_wr_data = req_i.a;
@@ -400,6 +516,10 @@ module lzp_keystore
         state_d[s] = SlotValid;
         owner_d[s] = job_ring_i;
         meta_d[s]  = job_meta;
+      end else if (span_ram_wr && span_ram_addr == slot_t'(s)) begin
+        state_d[s] = SlotValid;
+        owner_d[s] = job_ring_i;
+        meta_d[s]  = span_ram_meta;
       end
     end
   end
@@ -456,7 +576,7 @@ module lzp_keystore
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (s1_valid_q) begin
+    end else if (s1_valid_q || span_answer) begin
       rsp_valid_q <= 1'b1;
     end else if (rsp_ready_i) begin
       rsp_valid_q <= 1'b0;
@@ -475,6 +595,14 @@ module lzp_keystore
       end else begin
         rsp_q.flags[FlagError] <= !s1_ok_q;
       end
+    end else if (span_answer) begin
+      rsp_q                  <= '0;
+      rsp_q.dst              <= s1_dst_q;
+      rsp_q.flags[FlagError] <= span_error;
+      rsp_q.flags[FlagZero]  <= span_error;
+      if (!span_error) begin
+        rsp_q.data[KeySpanWidth-1:0] <= span_len;
+      end
     end
   end
 
@@ -485,14 +613,16 @@ module lzp_keystore
   // Job slot loss
   // ===========================================================================
 
-  logic slot_lost_q;
+  logic [NumSlots-1:0] load_zero_vec;
+  logic                slot_lost_q;
+
+  assign load_zero_vec = load_zero ? NumSlots'(1) << load_zero_slot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_lost_q <= 1'b0;
     end else begin
-      slot_lost_q <= job_active_i && slot_present(job_slot_i) &&
-          (zero_hit[job_slot_i] || (load_zero && load_zero_slot == job_slot_i));
+      slot_lost_q <= job_active_i && ((job_window & (zero_hit | load_zero_vec)) != '0);
     end
   end
 
@@ -512,7 +642,7 @@ module lzp_keystore
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> job_active_i);
   a_req_op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> (req_i.op == KS_READ || req_i.op == KS_WRITE));
+    req_valid_i |-> (job_read || job_write || job_span));
   a_hkey_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hkey_valid_i && !hkey_ready_o |=> hkey_valid_i);
@@ -548,26 +678,41 @@ module lzp_keystore
 
   // Every zeroization of the running job's slot raises the lost flag in its
   // edge, and nothing else does.
-  logic  watch_job_q;
-  logic  job_present_q;
-  slot_t job_slot_q;
-  logic  load_zero_q;
-  slot_t load_zero_slot_q;
+  logic  [NumSlots-1:0] watched_q;
+  logic  [NumSlots-1:0] job_window_seen_q;
+  logic                 load_zero_q;
+  slot_t                load_zero_slot_q;
+  logic  [NumSlots-1:0] scrubbing_now;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      scrubbing_now[s] = (state_q[s] == SlotScrubbing);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    watch_job_q <= job_active_i && slot_present(job_slot_i) && state_q[job_slot_i] != SlotScrubbing;
-    job_present_q <= slot_present(job_slot_i);
-    job_slot_q <= job_slot_i;
+    watched_q <= job_active_i ? job_window & ~scrubbing_now : '0;
+    job_window_seen_q <= job_active_i ? job_window : '0;
     load_zero_q <= load_zero;
     load_zero_slot_q <= load_zero_slot;
   end
 
   a_lost_on_zeroization :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    watch_job_q && state_q[job_slot_q] == SlotScrubbing |-> job_slot_lost_o);
+    (watched_q & scrubbing_now) != '0 |-> job_slot_lost_o);
   a_lost_only_on_zeroization :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_slot_lost_o |-> job_present_q && state_q[job_slot_q] == SlotScrubbing);
+    job_slot_lost_o |-> (job_window_seen_q & scrubbing_now) != '0);
+  a_span_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(span_ram && (job_fire && !job_span)));
+  a_span_write_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    span_ram_wr |-> !zero_hit[span_ram_addr]
+                    && (state_q[span_ram_addr] == SlotEmpty
+                        || (state_q[span_ram_addr] == SlotValid
+                            && owner_q[span_ram_addr] == job_ring_i)));
+  a_span_answer_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_answer |-> !s1_valid_q);
   a_load_zero_scrubs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_zero_q |-> state_q[load_zero_slot_q] == SlotScrubbing);

@@ -517,6 +517,15 @@ module lzp_top
   // Key slots and curve table
   // ===========================================================================
 
+  // The span streams wait for the sequencer's long-key programs, so they are
+  // tied off and no span request reaches the key store yet.
+  logic         span_rd_valid;
+  lzp_ks_word_t span_rd;
+  logic         span_wr_ready;
+  logic         unused_span;
+
+  assign unused_span = ^{span_rd_valid, span_rd, span_wr_ready};
+
   lzp_keystore #(
     .Cfg  (Cfg),
     .req_t(lzp_dp_req_t),
@@ -544,6 +553,7 @@ module lzp_top
     .job_ring_i       (job.ring),
     .job_slot_i       (job.desc.key_slot[SlotWidth-1:0]),
     .job_curve_i      (job.desc.curve[BindingWidth-1:0]),
+    .job_span_len_i   ('0),
     .fault_zero_i     (fault_zero),
     .job_slot_lost_o  (slot_lost),
     .req_valid_i      (dp_valid[int'(U_KEYS)]),
@@ -552,6 +562,13 @@ module lzp_top
     .rsp_valid_o      (dp_rsp_valid[int'(U_KEYS)]),
     .rsp_ready_i      (dp_rsp_ready[int'(U_KEYS)]),
     .rsp_o            (dp_rsp[int'(U_KEYS)]),
+    .span_flush_i     (bn_flush),
+    .span_rd_valid_o  (span_rd_valid),
+    .span_rd_ready_i  (1'b0),
+    .span_rd_o        (span_rd),
+    .span_wr_valid_i  (1'b0),
+    .span_wr_ready_o  (span_wr_ready),
+    .span_wr_i        ('0),
     .slot_valid_o     (slot_valid),
     .slot_scrub_o     (slot_scrub),
     .slot_owner_o     (slot_owner),

@@ -23,7 +23,12 @@ constexpr int kStatusAborted = 2;
 constexpr int kOpRead = 0;
 constexpr int kOpWrite = 1;
 constexpr int kFlagError = 3;
+constexpr int kOpSpan = 2;
+constexpr int kOpSpanWrite = 3;
+constexpr int kFlagZero = 0;
 constexpr int kKindEc = 0;
+constexpr int kKindRsaCrt = 1;
+constexpr int kKindRsaPriv = 2;
 constexpr int kKindFfdh = 3;
 constexpr int kKindCont = 4;
 
@@ -33,6 +38,7 @@ constexpr uint32_t meta(int kind, int binding, int span = 0) {
 }
 
 using Key = std::array<uint64_t, kBeats>;
+using Word = std::array<uint64_t, 4>;
 
 Key random_key(std::mt19937_64 &rng) {
   Key k;
@@ -61,6 +67,42 @@ bool is_zero(const Key &k) {
     if (w) return false;
   return true;
 }
+
+// span S of a list of slot keys, as 256-bit words with zero above 576L
+std::vector<Word> span_words(const std::vector<Key> &keys) {
+  std::vector<uint64_t> lanes;
+  for (const Key &k : keys) lanes.insert(lanes.end(), k.begin(), k.end());
+  std::vector<Word> words((lanes.size() + 3) / 4, Word{});
+  for (size_t i = 0; i < lanes.size(); i++) words[i / 4][i % 4] = lanes[i];
+  return words;
+}
+
+template <typename W>
+void put_word(W &port, const Word &w) {
+  for (int i = 0; i < 4; i++) {
+    port[2 * i] = static_cast<uint32_t>(w[i]);
+    port[2 * i + 1] = static_cast<uint32_t>(w[i] >> 32);
+  }
+}
+
+template <typename W>
+Word get_word(const W &port) {
+  Word w;
+  for (int i = 0; i < 4; i++) w[i] = uint64_t(port[2 * i]) | (uint64_t(port[2 * i + 1]) << 32);
+  return w;
+}
+
+struct SpanRsp {
+  bool got = false;
+  bool error = true;
+  bool zero_flag = false;
+  int len = 0;
+  int rsp_cycle = -1;
+  std::vector<Word> words;
+  int lasts = 0;
+  bool last_on_final = false;
+  size_t taken = 0;
+};
 
 struct JobRsp {
   bool error;
@@ -111,6 +153,13 @@ struct Bench {
     dut->hkey_meta_i = host_meta;
     dut->skey_meta_i = load_meta;
     dut->job_curve_i = job_curve;
+    dut->job_span_len_i = 0;
+    dut->req_imm_i = 0;
+    dut->req_b_i = 0;
+    dut->span_flush_i = 0;
+    dut->span_rd_ready_i = 0;
+    dut->span_wr_valid_i = 0;
+    dut->span_wr_last_i = 0;
   }
 
   void reset() {
@@ -222,6 +271,77 @@ struct Bench {
     }
     if (n == 20) fail("no job response");
     dut->rsp_ready_i = 0;
+    return r;
+  }
+
+  // One KS_SPAN or KS_SPANW with its stream. The read side takes words with
+  // random stalls when backpressure is set, the write side offers words with
+  // random gaps. The hook runs before every edge with the cycle count.
+  SpanRsp span(int op, int ring, int slot, int kind, int len, int binding, bool check_binding,
+               const std::vector<Word> &send_words = {},
+               const std::function<void(int)> &hook = {}, int limit = 600) {
+    dut->job_active_i = 1;
+    dut->job_ring_i = ring;
+    dut->job_slot_i = slot;
+    dut->req_op_i = op;
+    dut->req_dst_i = 17;
+    dut->req_imm_i = kind;
+    dut->req_b_i = (len & 31) | ((binding & 63) << 5) | (check_binding ? 1u << 11 : 0u);
+    if (lzp_tb::send(*this, dut->req_valid_i, dut->req_ready_o, 199) < 0) fail("span request never accepted");
+    dut->req_b_i = 0;
+    SpanRsp r;
+    bool done_stream = false;
+    int n = 0;
+    for (; n < limit; n++) {
+      dut->rsp_ready_i = 1;
+      if (!r.got || !done_stream) {
+        dut->span_rd_ready_i = !backpressure || (stall_rng() % 3 != 0);
+        bool offer = r.taken < send_words.size() && (!backpressure || stall_rng() % 3 != 0);
+        dut->span_wr_valid_i = offer;
+        if (offer) {
+          put_word(dut->span_wr_data_i, send_words[r.taken]);
+          dut->span_wr_last_i = r.taken + 1 == send_words.size();
+        }
+      }
+      if (hook) hook(n);
+      eval();
+      if (dut->rsp_valid_o) {
+        if (r.got) fail("second span response");
+        r.got = true;
+        r.error = (dut->rsp_flags_o >> kFlagError) & 1;
+        r.zero_flag = (dut->rsp_flags_o >> kFlagZero) & 1;
+        r.len = dut->rsp_data_o[0] & 31;
+        r.rsp_cycle = n;
+        if (dut->rsp_dst_o != 17) fail("span rsp dst does not echo req dst");
+        if (dut->rsp_wen_o || dut->rsp_secret_o) fail("span rsp writes a register");
+      }
+      if (dut->span_rd_valid_o && dut->span_rd_ready_i) {
+        r.words.push_back(get_word(dut->span_rd_data_o));
+        if (dut->span_rd_last_o) {
+          r.lasts++;
+          done_stream = true;
+        }
+      }
+      if (dut->span_wr_valid_i && dut->span_wr_ready_o) {
+        r.taken++;
+        if (r.taken == send_words.size()) done_stream = true;
+      }
+      tick();
+      if (r.got && (done_stream || (op == kOpSpan && r.error) || (op == kOpSpanWrite && send_words.empty()))) break;
+    }
+    r.last_on_final = r.lasts == 1;
+    dut->rsp_ready_i = 0;
+    dut->span_rd_ready_i = 0;
+    dut->span_wr_valid_i = 0;
+    dut->span_wr_last_i = 0;
+    // the stream must be over: no word left, the unit free again
+    for (int i = 0; i < 3; i++) {
+      if (hook) hook(n + 1 + i);
+      eval();
+      if (dut->span_rd_valid_o && op == kOpSpan && !r.error) fail("span word after last");
+      tick();
+    }
+    if (!r.got) fail("no span response");
     return r;
   }
 
@@ -1151,6 +1271,357 @@ int main(int argc, char **argv) {
     b.job_curve = 0;
     dut->job_active_i = 0;
     return first && second && !r.error && r.data == k && r_old.error;
+  });
+
+  // ===========================================================================
+  // Spans
+  // ===========================================================================
+
+  // Writes a span through the key window: the head with its kind, binding
+  // and L, every other slot as CONT bound to the head.
+  auto write_span = [&](int head, int ring, int kind, int binding, int len) {
+    std::vector<Key> keys;
+    bool ok = true;
+    for (int i = 0; i < len; i++) {
+      keys.push_back(random_key(rng));
+      b.host_meta = i == 0 ? meta(kind, binding, len) : meta(kKindCont, head);
+      ok &= b.host_commit(head + i, ring, keys.back());
+    }
+    b.host_meta = 0;
+    if (!ok) b.fail("span setup refused");
+    return keys;
+  };
+
+  auto clear_slots = [&](int from, int to) {
+    dut->job_active_i = 0;
+    for (int s = from; s < to; s++) b.zeroize(s);
+    b.wait_scrub_done();
+  };
+
+  auto valid_bits = [&]() { return uint64_t(dut->slot_valid_o); };
+
+  run("KS_SPAN answers L and streams the span", [&] {
+    clear_slots(28, 40);
+    auto keys = write_span(30, 3, kKindFfdh, 2, 4);
+    b.backpressure = true;
+    SpanRsp r = b.span(kOpSpan, 3, 30, kKindFfdh, 4, 2, true);
+    b.backpressure = false;
+    auto want = span_words(keys);
+    return r.got && !r.error && r.len == 4 && r.words == want && r.last_on_final;
+  });
+
+  run("KS_SPAN with L 0 takes the head's span field", [&] {
+    clear_slots(28, 40);
+    auto keys = write_span(33, 3, kKindRsaPriv, 0, 5);
+    SpanRsp r = b.span(kOpSpan, 3, 33, kKindRsaPriv, 0, 0, false);
+    return !r.error && r.len == 5 && r.words == span_words(keys) && r.last_on_final;
+  });
+
+  run("KS_SPAN streams one word a cycle without backpressure", [&] {
+    clear_slots(28, 40);
+    write_span(28, 3, kKindRsaCrt, 0, 8);
+    int first = -1, last = -1, count = 0;
+    dut->job_active_i = 1;
+    dut->job_ring_i = 3;
+    dut->job_slot_i = 28;
+    dut->req_op_i = kOpSpan;
+    dut->req_imm_i = kKindRsaCrt;
+    dut->req_b_i = 8;
+    lzp_tb::send(b, dut->req_valid_i, dut->req_ready_o, 20);
+    dut->span_rd_ready_i = 1;
+    dut->rsp_ready_i = 1;
+    for (int n = 0; n < 100 && last < 0; n++) {
+      b.eval();
+      if (dut->span_rd_valid_o) {
+        if (first < 0) first = n;
+        count++;
+        if (dut->span_rd_last_o) last = n;
+      }
+      b.tick();
+    }
+    b.clear_inputs();
+    std::printf("  18 words from cycle %d to %d\n", first, last);
+    return count == 18 && last - first <= 20;
+  });
+
+  run("KS_SPAN refuses spans that break the rules", [&] {
+    clear_slots(20, 64);
+    bool ok = true;
+    auto refused = [&](int slot, int kind, int len, int binding, bool check, const char *what,
+                       int ring = 3) {
+      uint64_t before = valid_bits();
+      SpanRsp r = b.span(kOpSpan, ring, slot, kind, len, binding, check);
+      bool good = r.got && r.error && r.zero_flag && r.words.empty() && valid_bits() == before;
+      if (!good) std::printf("  not refused: %s\n", what);
+      ok &= good;
+    };
+    write_span(40, 3, kKindFfdh, 2, 4);
+    refused(41, kKindFfdh, 4, 2, true, "start one slot late");
+    refused(39, kKindFfdh, 4, 2, true, "start one slot early");
+    refused(40, kKindRsaCrt, 4, 2, true, "wrong kind");
+    refused(40, kKindFfdh, 4, 1, true, "wrong binding");
+    refused(40, kKindFfdh, 3, 2, true, "wrong L");
+    refused(40, kKindFfdh, 5, 2, true, "L past the span");
+    ok &= !b.span(kOpSpan, 3, 40, kKindFfdh, 4, 1, false).error;
+    refused(40, kKindFfdh, 4, 2, true, "another ring's job", 4);
+    // another ring's continuation
+    b.zeroize(42);
+    b.wait_scrub_done();
+    b.host_meta = meta(kKindCont, 40);
+    b.host_commit(42, 5, random_key(rng));
+    b.host_meta = 0;
+    refused(40, kKindFfdh, 4, 2, true, "continuation of another ring");
+    // half loaded: a continuation missing
+    b.zeroize(42);
+    b.wait_scrub_done();
+    refused(40, kKindFfdh, 4, 2, true, "continuation empty");
+    // continuation of another head, or of another kind
+    b.host_meta = meta(kKindCont, 41);
+    b.host_commit(42, 3, random_key(rng));
+    refused(40, kKindFfdh, 4, 2, true, "continuation bound to another head");
+    b.host_meta = meta(kKindEc, 40);
+    b.host_commit(42, 3, random_key(rng));
+    refused(40, kKindFfdh, 4, 2, true, "continuation of kind EC");
+    b.host_meta = meta(kKindCont, 40);
+    b.host_commit(42, 3, random_key(rng));
+    b.host_meta = 0;
+    ok &= !b.span(kOpSpan, 3, 40, kKindFfdh, 4, 2, true).error;
+    // past slot 63
+    write_span(61, 3, kKindFfdh, 2, 3);
+    ok &= !b.span(kOpSpan, 3, 61, kKindFfdh, 3, 2, true).error;
+    b.host_meta = meta(kKindFfdh, 2, 4);
+    b.host_commit(61, 3, random_key(rng));
+    b.host_meta = 0;
+    refused(61, kKindFfdh, 4, 2, true, "span past slot 63");
+    refused(61, kKindFfdh, 0, 2, true, "head span past slot 63");
+    // head span field zero
+    b.host_meta = meta(kKindRsaPriv, 0, 0);
+    b.host_commit(61, 3, random_key(rng));
+    b.host_meta = 0;
+    refused(61, kKindRsaPriv, 0, 0, false, "head span field 0");
+    // a continuation loading
+    Key k = random_key(rng);
+    for (int i = 0; i < 3; i++) b.skey_beat(43, 3, k[i], false);
+    refused(40, kKindFfdh, 4, 2, true, "continuation loading");
+    for (int i = 3; i < kBeats; i++) b.skey_beat(43, 3, k[i], i == kBeats - 1);
+    ok &= b.skey_response() == kStatusOk;
+    // a continuation scrubbing behind a long scrub of lower slots
+    b.host_meta = meta(kKindCont, 40);
+    b.host_commit(43, 3, random_key(rng));
+    b.host_meta = 0;
+    ok &= !b.span(kOpSpan, 3, 40, kKindFfdh, 4, 2, true).error;
+    dut->job_active_i = 0;
+    for (int s = 0; s < 20; s++) b.zeroize(s);
+    b.zeroize(43);
+    ok &= b.scrubbing(43);
+    refused(40, kKindFfdh, 4, 2, true, "continuation scrubbing");
+    ok &= b.scrubbing(43) || !b.valid(43);
+    b.wait_scrub_done();
+    return ok;
+  });
+
+  run("KS_SPAN of a continuation zeroized before its read reads zero", [&] {
+    clear_slots(20, 40);
+    auto keys = write_span(20, 3, kKindRsaCrt, 0, 6);
+    b.lost_cycles.clear();
+    dut->job_span_len_i = 0;
+    SpanRsp r = b.span(kOpSpan, 3, 20, kKindRsaCrt, 6, 0, false, {}, [&](int n) {
+      // hold the stream so slot 4 of the span is read late
+      if (n < 12) dut->span_rd_ready_i = 0;
+      if (n == 5) {
+        dut->zero_valid_i = 1;
+        dut->zero_slot_i = 24;
+      } else {
+        dut->zero_valid_i = 0;
+      }
+    });
+    dut->job_active_i = 0;
+    keys[4] = Key{};
+    b.wait_scrub_done();
+    return !r.error && r.words == span_words(keys) && r.last_on_final && b.lost_cycles.size() == 1;
+  });
+
+  run("long flush drops a span stream", [&] {
+    clear_slots(20, 40);
+    auto keys = write_span(20, 3, kKindRsaCrt, 0, 3);
+    int taken = 0;
+    SpanRsp r = b.span(kOpSpan, 3, 20, kKindRsaCrt, 3, 0, false, {}, [&](int n) {
+      dut->span_flush_i = (n == 6);
+      if (n >= 6) dut->span_rd_ready_i = 0;
+      taken = n;
+    }, 12);
+    dut->span_flush_i = 0;
+    b.idle(2);
+    b.eval();
+    bool quiet = !dut->span_rd_valid_o && dut->req_ready_o;
+    SpanRsp again = b.span(kOpSpan, 3, 20, kKindRsaCrt, 3, 0, false);
+    dut->job_active_i = 0;
+    return !r.error && r.lasts == 0 && r.words.size() < 7 && quiet && taken >= 6 && !again.error &&
+           again.words == span_words(keys) && again.last_on_final;
+  });
+
+  run("KS_SPANW packs the stream into a span that KS_SPAN reads back", [&] {
+    clear_slots(20, 64);
+    std::vector<Key> keys(3);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    // the stream's last word carries a lane above 576L, which is dropped
+    words.back()[3] = 0x123456789abcdef0ull;
+    b.backpressure = true;
+    SpanRsp w = b.span(kOpSpanWrite, 6, 44, kKindFfdh, 3, 4, false, words);
+    b.backpressure = false;
+    bool written = !w.error && w.taken == words.size() && b.valid(44) && b.valid(45) && b.valid(46) &&
+                   !b.valid(47) && b.owner(44) == 6 && b.owner(46) == 6;
+    SpanRsp r = b.span(kOpSpan, 6, 44, kKindFfdh, 3, 4, true);
+    b.job_curve = 4;
+    JobRsp ec = b.job(kOpRead, 6, 44);
+    b.job_curve = 0;
+    dut->job_active_i = 0;
+    return written && !r.error && r.words == span_words(keys) && ec.error;
+  });
+
+  run("KS_SPANW answers after its last slot is written", [&] {
+    clear_slots(20, 64);
+    std::vector<Key> keys(2);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    int answered = -1;
+    bool valid_before_answer = true;
+    SpanRsp w = b.span(kOpSpanWrite, 6, 50, kKindFfdh, 2, 0, false, words, [&](int) {
+      b.eval();
+      if (dut->rsp_valid_o && answered < 0) {
+        answered = 1;
+        valid_before_answer = b.valid(50) && b.valid(51);
+      }
+    });
+    dut->job_active_i = 0;
+    return !w.error && answered == 1 && valid_before_answer;
+  });
+
+  run("KS_SPANW refuses an unwritable span and drains its stream", [&] {
+    clear_slots(20, 64);
+    bool ok = true;
+    std::vector<Key> keys(4);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    auto refused = [&](int slot, int len, const char *what) {
+      uint64_t before = valid_bits();
+      SpanRsp w = b.span(kOpSpanWrite, 6, slot, kKindFfdh, len, 1, false,
+                         std::vector<Word>(words.begin(), words.begin() + (9 * len + 3) / 4));
+      bool good = w.got && w.error && w.taken == size_t((9 * len + 3) / 4) && valid_bits() == before;
+      if (!good) std::printf("  not refused: %s\n", what);
+      ok &= good;
+    };
+    b.host_meta = meta(kKindEc, 0);
+    b.host_commit(46, 7, random_key(rng));
+    b.host_meta = 0;
+    refused(43, 4, "slot of another ring");
+    refused(62, 4, "span past slot 63");
+    refused(20, 0, "L of 0");
+    ok &= !b.span(kOpSpanWrite, 6, 42, kKindFfdh, 4, 1, false, words).error;
+    // own slots may be overwritten, a loading or scrubbing one may not
+    ok &= !b.span(kOpSpanWrite, 6, 42, kKindFfdh, 4, 1, false, words).error;
+    Key k = random_key(rng);
+    for (int i = 0; i < 3; i++) b.skey_beat(56, 6, k[i], false);
+    refused(54, 4, "slot loading");
+    for (int i = 3; i < kBeats; i++) b.skey_beat(56, 6, k[i], i == kBeats - 1);
+    ok &= b.skey_response() == kStatusOk;
+    dut->job_active_i = 0;
+    for (int s = 0; s < 20; s++) b.zeroize(s);
+    b.zeroize(57);
+    refused(54, 4, "slot scrubbing");
+    b.wait_scrub_done();
+    return ok;
+  });
+
+  run("KS_SPANW skips a slot zeroized during the write", [&] {
+    clear_slots(20, 64);
+    std::vector<Key> keys(4);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    b.lost_cycles.clear();
+    dut->job_span_len_i = 4;
+    SpanRsp w = b.span(kOpSpanWrite, 6, 30, kKindFfdh, 4, 1, false, words, [&](int n) {
+      // hold the stream after the first slot, zeroize slot 2 of the span
+      if (n >= 4 && n < 12) dut->span_wr_valid_i = 0;
+      dut->zero_valid_i = (n == 8);
+      dut->zero_slot_i = 32;
+    });
+    dut->zero_valid_i = 0;
+    b.wait_scrub_done();
+    bool kept = b.valid(30) && b.valid(31) && !b.valid(32) && b.valid(33);
+    SpanRsp r = b.span(kOpSpan, 6, 30, kKindFfdh, 4, 1, true);
+    dut->job_active_i = 0;
+    dut->job_span_len_i = 0;
+    return !w.error && kept && b.lost_cycles.size() == 1 && r.error;
+  });
+
+  run("secure load of a slot being span-written waits for the write", [&] {
+    clear_slots(20, 64);
+    std::vector<Key> keys(2);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    bool waited = false;
+    int first_taken = -1;
+    Key k = random_key(rng);
+    // The first beat is offered from the third cycle and held until it is
+    // taken, which must be after the write.
+    SpanRsp w = b.span(kOpSpanWrite, 6, 36, kKindFfdh, 2, 1, false, words, [&](int n) {
+      if (n < 8) dut->span_wr_valid_i = 0;
+      dut->skey_valid_i = n >= 2 && first_taken < 0;
+      dut->skey_slot_i = 37;
+      dut->skey_ring_i = 6;
+      dut->skey_meta_i = meta(kKindEc, 1);
+      dut->skey_data_i = k[0];
+      dut->skey_last_i = 0;
+      b.eval();
+      if (n > 2 && n < 8 && !dut->skey_ready_o) waited = true;
+      if (n > 2 && n < 8 && dut->skey_ready_o) waited = false;
+      if (dut->skey_valid_i && dut->skey_ready_o) first_taken = n;
+    });
+    dut->skey_valid_i = 0;
+    if (first_taken < 0) b.skey_beat(37, 6, k[0], false);
+    dut->skey_meta_i = 0;
+    for (int i = 1; i < kBeats; i++) b.skey_beat(37, 6, k[i], i == kBeats - 1);
+    int st = b.skey_response();
+    b.job_curve = 1;
+    JobRsp r = b.job(kOpRead, 6, 37);
+    b.job_curve = 0;
+    dut->job_active_i = 0;
+    if (w.error || !waited || st != kStatusOk || r.error)
+      std::printf("  write error %d, waited %d, load status %d, read error %d\n", w.error, waited, st,
+                  r.error);
+    return !w.error && waited && st == kStatusOk && !r.error && r.data == k;
+  });
+
+  run("the job's span window covers slot loss and fault zeroization", [&] {
+    clear_slots(20, 64);
+    for (int s = 50; s < 54; s++) b.host_commit(s, s == 52 ? 9 : 4, random_key(rng));
+    dut->job_active_i = 1;
+    dut->job_ring_i = 4;
+    dut->job_slot_i = 50;
+    dut->job_span_len_i = 3;
+    b.idle(2);
+    b.lost_cycles.clear();
+    b.zeroize(53);
+    b.idle(2);
+    bool outside = b.lost_cycles.empty();
+    b.zeroize(51);
+    b.idle(2);
+    bool inside = b.lost_cycles.size() == 1;
+    b.wait_scrub_done();
+    b.host_commit(51, 4, random_key(rng));
+    b.lost_cycles.clear();
+    dut->fault_zero_i = 1;
+    b.tick();
+    dut->fault_zero_i = 0;
+    b.idle(2);
+    bool fault = !b.valid(50) && !b.valid(51) && b.valid(52) && b.owner(52) == 9 &&
+                 b.lost_cycles.size() == 1;
+    dut->job_span_len_i = 0;
+    dut->job_active_i = 0;
+    b.wait_scrub_done();
+    return outside && inside && fault;
   });
 
   // ===========================================================================

@@ -35,6 +35,7 @@ module ks_tb_top
   input  ring_t                  job_ring_i,
   input  slot_t                  job_slot_i,
   input  logic [5:0]             job_curve_i,
+  input  logic [4:0]             job_span_len_i,
   input  logic                   fault_zero_i,
   output logic                   job_slot_lost_o,
 
@@ -43,6 +44,8 @@ module ks_tb_top
   input  logic [UnitOpWidth-1:0] req_op_i,
   input  reg_addr_t              req_dst_i,
   input  operand_t               req_a_i,
+  input  logic [ImmWidth-1:0]    req_imm_i,
+  input  logic [11:0]            req_b_i,
   output logic                   rsp_valid_o,
   input  logic                   rsp_ready_i,
   output reg_addr_t              rsp_dst_o,
@@ -50,6 +53,16 @@ module ks_tb_top
   output logic                   rsp_secret_o,
   output logic [FlagWidth-1:0]   rsp_flags_o,
   output operand_t               rsp_data_o,
+
+  input  logic                   span_flush_i,
+  output logic                   span_rd_valid_o,
+  input  logic                   span_rd_ready_i,
+  output logic [255:0]           span_rd_data_o,
+  output logic                   span_rd_last_o,
+  input  logic                   span_wr_valid_i,
+  output logic                   span_wr_ready_o,
+  input  logic [255:0]           span_wr_data_i,
+  input  logic                   span_wr_last_i,
 
   output logic [63:0]            slot_valid_o,
   output logic [63:0]            slot_scrub_o,
@@ -62,6 +75,8 @@ module ks_tb_top
   lzp_skey_status_e skey_status;
   lzp_dp_req_t   req;
   lzp_dp_rsp_t   rsp;
+  lzp_ks_word_t  span_rd;
+  lzp_ks_word_t  span_wr;
   ring_t         owner [64];
 
   always_comb begin
@@ -75,6 +90,10 @@ module ks_tb_top
     req.op    = req_op_i;
     req.dst   = req_dst_i;
     req.a     = req_a_i;
+    req.imm   = req_imm_i;
+    req.b     = operand_t'(req_b_i);
+    span_wr.data = span_wr_data_i;
+    span_wr.last = span_wr_last_i;
   end
 
   lzp_keystore u_dut (
@@ -100,6 +119,7 @@ module ks_tb_top
     .job_ring_i       (job_ring_i),
     .job_slot_i       (job_slot_i),
     .job_curve_i      (job_curve_i),
+    .job_span_len_i   (job_span_len_i),
     .fault_zero_i     (fault_zero_i),
     .job_slot_lost_o  (job_slot_lost_o),
     .req_valid_i      (req_valid_i),
@@ -108,6 +128,13 @@ module ks_tb_top
     .rsp_valid_o      (rsp_valid_o),
     .rsp_ready_i      (rsp_ready_i),
     .rsp_o            (rsp),
+    .span_flush_i     (span_flush_i),
+    .span_rd_valid_o  (span_rd_valid_o),
+    .span_rd_ready_i  (span_rd_ready_i),
+    .span_rd_o        (span_rd),
+    .span_wr_valid_i  (span_wr_valid_i),
+    .span_wr_ready_o  (span_wr_ready_o),
+    .span_wr_i        (span_wr),
     .slot_valid_o     (slot_valid_o),
     .slot_scrub_o     (slot_scrub_o),
     .slot_owner_o     (owner),
@@ -121,6 +148,8 @@ module ks_tb_top
   assign rsp_secret_o      = rsp.secret;
   assign rsp_flags_o       = rsp.flags;
   assign rsp_data_o        = rsp.data;
+  assign span_rd_data_o    = span_rd.data;
+  assign span_rd_last_o    = span_rd.last;
 
   for (genvar s = 0; s < 64; s++) begin : gen_owner
     assign slot_owner_o[4*s+:4] = owner[s];

@@ -5,7 +5,7 @@
 KS_BUILD := $(BUILD)/keystore
 # split the generated model so the C++ compile runs in parallel
 KS_SPLIT := --output-split 3000 --output-split-cfuncs 300
-KS_RTL   := rtl/lzp_pkg.sv rtl/lzp_ram_1rw.sv rtl/lzp_keystore_load.sv rtl/lzp_keystore.sv \
+KS_RTL   := rtl/lzp_pkg.sv rtl/lzp_ram_1rw.sv rtl/lzp_keystore_load.sv rtl/lzp_keystore_span.sv rtl/lzp_keystore.sv \
             dv/unit/keystore/ks_tb_top.sv
 # isolation checker, the simulation form of the key-isolation proof
 KS_RTL   += formal/keystore_sva.sv
