@@ -711,7 +711,7 @@ void x25519_case(Bench& bench, int entry, const std::vector<uint8_t>& scalar, co
   uint64_t u_address = place_bytes(bench, u, 3);
   uint64_t scalar_address = 0;
   if (slot >= 0)
-    bench.key_window(0, slot, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(0));
+    bench.key_window(0, slot, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(entry));
   else
     scalar_address = place_bytes(bench, scalar, 5);
   uint64_t out = bench.alloc(32, 1);

@@ -61,7 +61,7 @@ JobResult run_one(Bench& bench, const lzp::Curve* curve, Program program, bool t
       break;
     case Program::Sign:
       key = random_scalar(bench, curve->n);
-      bench.key_window(JobRing, JobSlot, key, lzp::KeyMeta::ec(0));
+      bench.key_window(JobRing, JobSlot, key, lzp::KeyMeta::ec(CurveEntry));
       digest = random_digest(bench, *curve);
       out = bench.alloc(2 * curve->scalar_bytes);
       desc = sign(CurveEntry, JobSlot, place_scalar(bench, *curve, digest, false, 0), out, 0);
@@ -75,7 +75,7 @@ JobResult run_one(Bench& bench, const lzp::Curve* curve, Program program, bool t
     case Program::EcdhPlain:
     case Program::EcdhCofactor:
       key = random_scalar(bench, curve->n);
-      bench.key_window(JobRing, JobSlot, key, lzp::KeyMeta::ec(0));
+      bench.key_window(JobRing, JobSlot, key, lzp::KeyMeta::ec(CurveEntry));
       point = program == Program::EcdhCofactor ? group_point(bench, *curve) : subgroup_point(bench, *curve);
       out = bench.alloc(curve->field_bytes);
       desc = ecdh(CurveEntry, place_point(bench, *curve, point, false, 0), out, program == Program::EcdhCofactor ? lzp::FlagCofactor : 0, JobSlot);
@@ -83,7 +83,7 @@ JobResult run_one(Bench& bench, const lzp::Curve* curve, Program program, bool t
     case Program::X25519:
       for (auto& byte : scalar) byte = static_cast<uint8_t>(bench.random.next());
       for (auto& byte : u) byte = static_cast<uint8_t>(bench.random.next());
-      bench.key_window(JobRing, JobSlot, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(0));
+      bench.key_window(JobRing, JobSlot, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(CurveEntry));
       out = bench.alloc(32);
       desc = x25519(CurveEntry, place_bytes(bench, u, 0), 0, out, lzp::FlagKeyInSlot, JobSlot);
       break;

@@ -179,7 +179,7 @@ struct Signed {
 Signed make_signature(Bench& bench, const lzp::Curve& curve, int entry, int slot) {
   int S = curve.scalar_bytes;
   Bn key = random_scalar(bench, curve.n);
-  bench.key_window(0, slot, key, lzp::KeyMeta::ec(0));
+  bench.key_window(0, slot, key, lzp::KeyMeta::ec(entry));
   bench.secrets.push_back(key);
   Bn digest = random_digest(bench, curve);
   uint64_t digest_address = place_scalar(bench, curve, digest, false, 0);

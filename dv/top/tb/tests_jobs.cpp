@@ -392,7 +392,7 @@ LZP_TEST(x25519_random, 313) {
     desc.in[0] = place_bytes(bench, u, i);
     desc.out[0] = bench.alloc(32, 3 * i);
     if (i % 2) {
-      bench.key_window(0, 14, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(0));
+      bench.key_window(0, 14, Bn::from_bytes(scalar.data(), 32, false), lzp::KeyMeta::ec(4));
       desc.flags = lzp::FlagKeyInSlot;
       desc.key_slot = 14;
     } else {

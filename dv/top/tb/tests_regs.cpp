@@ -311,7 +311,7 @@ LZP_TEST(key_window_ownership, 110) {
 
 LZP_TEST(key_secure_port, 111) {
   const lzp::Curve& curve = lzp::Curve::named("sect163k1");
-  boot(bench);
+  boot_with_curve(bench, curve);
   bench.skey.gap_chance = 30;
   Bn first = random_scalar(bench, curve.n);
   bench.secure_load(4, 20, first, lzp::KeyMeta::ec(0));
@@ -331,10 +331,8 @@ LZP_TEST(key_secure_port, 111) {
   bench.check_slot_registers("slot 20 reloaded by ring 5");
 
   // the new key is the one a job uses
-  bench.setup_ring(0);
   bench.setup_ring(4);
   bench.setup_ring(5);
-  bench.load_curve(0, 0, curve);
   lzp::Point point = subgroup_point(bench, curve);
   uint64_t in = place_point(bench, curve, point, false, 0);
   uint64_t out = bench.alloc(2 * curve.field_bytes);
@@ -412,6 +410,7 @@ LZP_TEST(key_loading_slot, 114) {
   if (bench.skey.last().status != lzp::SkeyOk) fail("secure load to an owned slot not OK");
   bench.model.slots[8].state = lzp::SlotState::Valid;
   bench.model.slots[8].key = second;
+  bench.model.slots[8].meta = load.meta;
   bench.secrets.push_back(second);
   auto result = bench.run(0, point_mul(0, in, 0, out, lzp::FlagKeyInSlot, 8));
   check_point_mul(bench, curve, result, second, point, out, false);

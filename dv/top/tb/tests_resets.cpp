@@ -12,6 +12,9 @@ namespace {
 constexpr uint32_t IdValue = 0x4C5A504B;
 constexpr int ProbeSlot = 40;
 constexpr int ProbeRing = 3;
+// The probe key is bound to an entry that no case here loads, because a key
+// bound to entry 0 would refuse the CURVE_LOAD that follows the probe.
+constexpr int ProbeEntry = 15;
 
 // =============================================================================
 // Reset and the first cycle after it
@@ -47,6 +50,7 @@ void reset_and_probe(Bench& bench, const std::string& moment) {
   KeyLoad load{};
   load.slot = ProbeSlot;
   load.ring = ProbeRing;
+  load.meta = lzp::KeyMeta::ec(ProbeEntry);
   load.beats[0] = 0x0F1E2D3C4B5A6978ull;
   bench.skey.start(load);
   bench.release_reset();
@@ -59,7 +63,7 @@ void reset_and_probe(Bench& bench, const std::string& moment) {
   if (bench.axil.last_write().response != lzp::RespOkay) fail(moment + ": first-cycle doorbell not OKAY");
 
   // a key-window commit before SCRUB_DONE is refused
-  bench.key_window(ProbeRing, ProbeSlot + 1, Bn(0x1122334455667788ull), lzp::KeyMeta::ec(0));
+  bench.key_window(ProbeRing, ProbeSlot + 1, Bn(0x1122334455667788ull), lzp::KeyMeta::ec(ProbeEntry));
   uint32_t status = bench.read(reg::Status);
   if (status & reg::StatusScrubDone) fail(moment + ": SCRUB_DONE set before the refused commit could be checked");
 
@@ -72,7 +76,7 @@ void reset_and_probe(Bench& bench, const std::string& moment) {
     if (bench.cycle() - bench.release_cycle() > 256) fail(moment + ": SCRUB_DONE not set within 256 cycles");
   }
   bench.scrub_done = true;
-  bench.model.secure_load(ProbeRing, ProbeSlot, key, lzp::KeyMeta::ec(0));
+  bench.model.secure_load(ProbeRing, ProbeSlot, key, load.meta);
   bench.wait_until([&] { return !bench.skey.busy(); }, 2000, moment + ": secure load after the scrub");
   if (bench.skey.last().status != lzp::SkeyOk) fail(moment + ": secure load offered at reset not OK after the scrub");
   bench.secrets.push_back(key);

@@ -56,6 +56,7 @@ struct SlotVersion {
   SlotState state = SlotState::Empty;
   int owner = 0;
   KeySet keys;
+  lzp::KeyMeta meta;
   uint64_t start = 0;
   uint64_t end = Open;
   int writer = -1;   // KEYGEN job that may write it and has not ended
@@ -135,6 +136,10 @@ bool writable(const SlotVersion& version, int ring) {
 
 bool readable(const SlotVersion& version, int ring) {
   return version.state == SlotState::Valid && version.owner == ring;
+}
+
+bool ec_readable(const SlotVersion& version, int ring, int entry) {
+  return readable(version, ring) && version.meta.kind == lzp::KindEc && version.meta.binding == entry;
 }
 
 // =============================================================================
@@ -395,6 +400,7 @@ struct SecureLoad {
   int ring = 0;
   int slot = 0;
   Bn key;
+  lzp::KeyMeta meta;
   uint64_t start = 0;
   uint64_t first_beat = Open;
   bool active = false;
@@ -477,6 +483,7 @@ class Stress {
   const lzp::Curve& curve_of(int entry) const { return *named[entry]; }
   lzp::Point input_point(const lzp::Curve& curve, bool for_validate, bool cofactor_mode);
   Bn new_key();
+  lzp::KeyMeta new_meta();
   int foreign_slot(const RingState& ring, bool keygen);
 
   // monitor and checker
@@ -1025,9 +1032,21 @@ Bn Stress::new_key() {
   return random_scalar(bench, curve.n);
 }
 
+// mostly the entry that most jobs name, now and then one that no job can use
+lzp::KeyMeta Stress::new_meta() {
+  uint32_t pick = bench.random.below(100);
+  if (pick < 80) return lzp::KeyMeta::ec(entries[0]);
+  if (pick < 90) return lzp::KeyMeta::ec(entries[1]);
+  if (pick < 94) return lzp::KeyMeta::ec(entries[2]);
+  if (pick < 97) return lzp::KeyMeta::ec(static_cast<int>(bench.random.below(64)));
+  return lzp::KeyMeta::head(1 + static_cast<int>(bench.random.below(4)), entries[0],
+                            static_cast<int>(bench.random.below(32)));
+}
+
 void Stress::commit_window(RingState& ring) {
   int slot = ring.window_slot;
   Bn key = new_key();
+  lzp::KeyMeta meta = new_meta();
   auto bytes = key.bytes(72, false);
   for (int word = 0; word < lzp::KeyWords; ++word) {
     uint32_t value = 0;
@@ -1035,7 +1054,8 @@ void Stress::commit_window(RingState& ring) {
     if (bench.write(reg::KeyData + 4 * word, value) != lzp::RespOkay) fail("KEY_DATA write refused");
   }
   if (load.active) bench.cover(cover::CommitDuringLoad);
-  int response = bench.write(reg::KeyCmd, static_cast<uint32_t>(ring.id) << 8 | static_cast<uint32_t>(slot));
+  int response = bench.write(reg::KeyCmd, meta.key_cmd_bits() | static_cast<uint32_t>(ring.id) << 8 |
+                                              static_cast<uint32_t>(slot));
   uint64_t from = last_write_edge;
   uint64_t to = bench.cycle();
   ++commits;
@@ -1059,6 +1079,7 @@ void Stress::commit_window(RingState& ring) {
   version.state = SlotState::Valid;
   version.owner = ring.id;
   version.keys.keys.push_back(key);
+  version.meta = meta;
   slots[slot].replace(from, to, version);
   secrets.push_back(key);
 }
@@ -1069,11 +1090,13 @@ void Stress::start_secure_load(RingState& ring) {
   load.ring = ring.id;
   load.slot = bench.random.percent(8) ? foreign_slot(ring, false) : ring.secure_slot;
   load.key = new_key();
+  load.meta = new_meta();
   load.start = bench.cycle();
   load.active = true;
   KeyLoad beats{};
   beats.slot = load.slot;
   beats.ring = load.ring;
+  beats.meta = load.meta;
   auto bytes = load.key.bytes(72, false);
   for (int beat = 0; beat < lzp::KeyBeats; ++beat) std::memcpy(&beats.beats[beat], &bytes[8 * beat], 8);
   bench.skey.gap_chance = bench.random.below(60);
@@ -1135,6 +1158,7 @@ void Stress::finish_secure_load() {
     version.state = SlotState::Valid;
     version.owner = load.ring;
     version.keys.keys.push_back(load.key);
+    version.meta = load.meta;
     history.replace(load.first_beat, end, version);
     secrets.push_back(load.key);
   } else if (status == lzp::SkeyRefused) {
@@ -1899,6 +1923,7 @@ void Stress::posted(RingState& ring, uint64_t edge, uint32_t value) {
       version.state = SlotState::Valid;
       version.owner = ring.id;
       version.keys.entry = job.entry;
+      version.meta = lzp::KeyMeta::ec(job.entry);
       version.keys.first = job.entropy_first;
       version.keys.last = Open;
       version.start = edge;
@@ -2191,7 +2216,7 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
         draws_possible = true;
         continue;
       }
-      if (!readable(version, job.ring)) {
+      if (!ec_readable(version, job.ring, job.entry)) {
         allowed.insert(lzp::StKeyError);
         continue;
       }
@@ -2207,7 +2232,7 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
           draws_possible |= usable;
           continue;
         }
-        model.slots[job.slot] = lzp::Slot{SlotState::Valid, job.ring, key};
+        model.slots[job.slot] = lzp::Slot{SlotState::Valid, job.ring, key, version.meta};
         lzp::Expected expected = model.execute(job.ring, job.desc, reader);
         allowed.insert(expected.status);
         draws_possible |= expected.entropy_words > 0;
@@ -2271,7 +2296,7 @@ void Stress::check_result(Job& job, const std::vector<SlotVersion>& versions, co
         return;
       }
       for (const auto& version : versions) {
-        if (!readable(version, job.ring)) continue;
+        if (!ec_readable(version, job.ring, job.entry)) continue;
         if (match_point_mul(job, version.keys, seen)) return;
       }
       fail(what + ": result " + bytes_hex(seen) + " is k*P for no key the slot may have held");
@@ -2322,7 +2347,7 @@ void Stress::check_result(Job& job, const std::vector<SlotVersion>& versions, co
         BN_CTX_free(context);
         bool held = false;
         for (const auto& version : versions) {
-          if (!readable(version, job.ring)) continue;
+          if (!ec_readable(version, job.ring, job.entry)) continue;
           for (const Bn& candidate : version.keys.keys) held |= candidate == key;
           if (version.keys.ranged())
             for (uint64_t at = version.keys.first; at <= std::min(version.keys.last, last) && !held; ++at)
