@@ -2389,9 +2389,9 @@ bool Stress::match_point_mul(Job& job, const KeySet& keys, const std::vector<uin
   };
   for (const Bn& key : keys.keys)
     if (expected_bytes(key) == seen) {
-      // the model agrees for the key that matched
+      // the model agrees for the key that matched, which was bound to the job's entry
       auto reader = [this](uint64_t address, size_t length) { return bench.memory.read(address, length); };
-      shadow.slots[job.desc.key_slot] = lzp::Slot{SlotState::Valid, job.ring, key};
+      shadow.slots[job.desc.key_slot] = lzp::Slot{SlotState::Valid, job.ring, key, lzp::KeyMeta::ec(job.entry)};
       auto expected = shadow.execute(job.ring, job.desc, reader);
       if (expected.writes.empty() || expected.writes[0].second != seen)
         fail(where(job) + ": OpenSSL and the model disagree");
