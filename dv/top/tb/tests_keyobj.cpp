@@ -46,16 +46,21 @@ JobResult run_predicted(Bench& bench, int ring, const lzp::Descriptor& desc, int
 }
 
 // The refusal of check 5 is made in the same place and cycle as that of an
-// empty slot, so the same job on EmptySlot gives the count to match.
+// empty slot, so the same job on EmptySlot, run just after it, gives the
+// count to match. A first empty-slot run goes before both, because the first
+// job of a program after jobs of another one was seen to take a few cycles
+// more to reach check 5.
 void expect_check5_refusal(Bench& bench, int ring, lzp::Descriptor desc, const std::string& what) {
   if (bench.model.slots[EmptySlot].state != lzp::SlotState::Empty) fail("harness: slot 63 is not empty");
   int slot = desc.key_slot;
   desc.key_slot = EmptySlot;
-  auto empty = run_predicted(bench, ring, desc, lzp::StKeyError, what + " on an empty slot");
-  if (empty.record.cycles == 0) fail(what + " on an empty slot refused with a zero count, before its operand loads");
+  auto first = run_predicted(bench, ring, desc, lzp::StKeyError, what + " on an empty slot");
+  if (first.record.cycles == 0) fail(what + " on an empty slot refused with a zero count, before its operand loads");
 
   desc.key_slot = static_cast<uint8_t>(slot);
   auto result = run_predicted(bench, ring, desc, lzp::StKeyError, what);
+  desc.key_slot = EmptySlot;
+  auto empty = run_predicted(bench, ring, desc, lzp::StKeyError, what + " on an empty slot, again");
   if (result.record.cycles != empty.record.cycles)
     fail(what + " refused after " + std::to_string(result.record.cycles) + " cycles, the empty-slot refusal after " +
          std::to_string(empty.record.cycles));
