@@ -40,7 +40,8 @@ Unit                Role
 ``lzp_alu``         modular add, subtract and compare, select, shifts, bit length
 ``lzp_inv``         constant-time inversion, binary Euclid and prime divsteps
 ``lzp_rand``        entropy port, nonce draws, blinding, random field elements
-``lzp_keystore``    64 key slots with owner and state, key window, secure port
+``lzp_keystore``    64 key slots with owner, state and metadata, key window,
+                    secure port
 ``lzp_curvetab``    16 curve entries with derived constants
 ``lzp_bn``          bnmem of 512 x 256 bits, long add, subtract, compare and copy,
                     exponent cursor, operand feed of the multiplier's long mode
@@ -278,6 +279,28 @@ The drain beyond C(s) is 15, 18 and 26 cycles at s = 16, 32 and 64. The first
 result chunk of a lone product leaves 140, 523 and 2,059 cycles after its
 accept.
 
+Key Store
+---------
+
+``lzp_keystore`` keeps the 576 key bits of each slot in its macros (section
+Memories) and the slot metadata of Lanzhou-PKA Interface Specification,
+section Slot Metadata, in 14 flops beside each slot, next to its owner and
+state flops. The metadata is written with the key by the key-window commit,
+the secure port and the KEYGEN write, and cleared with the owner and state
+by every zeroization, scrub and reset.
+
+A registered vector of 16 bits holds one bit per curve entry, set while a
+valid slot of kind EC is bound to that entry. It is formed from the valid,
+kind and binding flops of all 64 slots and follows a change of a slot one
+cycle later. The metadata is checked at two places, listed below.
+
+* The key read of an elliptic-curve job compares the kind and binding of the
+  slot with the job's curve entry beside the valid and owner checks, so a
+  mismatch is answered with KEY_ERROR in the same cycle as an invalid slot.
+* The sequencer refuses a CURVE_LOAD at admission when the bit of its entry
+  is set, and ``lzp_curvetab`` refuses the commit of an entry whose bit is
+  set, which leaves the entry invalid.
+
 Sequencer
 =========
 
@@ -402,10 +425,8 @@ The long-integer path computes modular exponentiation for odd moduli of 256 to
 Programs gives. Its first stage, the programs MODEXP_PUB and MODEXP, is built
 and wired in ``lzp_top``. This section describes it as built. Where the RTL
 departs from the plan it was built from, the text says so and gives the
-reason. The second stage, typed key objects and the programs RSA_PRIV,
-RSA_CRT, FFDH_KEYGEN and FFDH, is specified and is being built in the units.
-Section Key Objects and Long-Key Programs gives its structure as designed.
-None of it is wired in ``lzp_top`` on this tree.
+reason. The later stage adds typed keys in slot spans and the RSA and FFDH
+programs, and is named here only where the first stage leaves room for it.
 
 One unit is added and four change, as the table below lists. The
 elliptic-curve programs, the short modes of the units and their cycle counts
@@ -432,7 +453,8 @@ Unit                Change
                     (``lzp_seq_rom_long``), flush and scrub of ``lzp_bn``
 ``lzp_dma``         DM_LLOAD and DM_LSTORE of up to 512 bytes between memory and
                     bnmem (``lzp_dma_bn``)
-``lzp_rand``        RN_LWORD, the blinding word written into bnmem
+``lzp_rand``        RN_LWORD, the blinding word written into bnmem, and
+                    RN_LBITS, tagged words for key material
 ==================  ==============================================================
 
 No cycle count of a long-integer job has been measured at the ports yet. The
@@ -727,6 +749,16 @@ gets one response, which writes no register and carries the error flag of a
 failed load or a refused store. The length comes from mod_bits or, for e,
 from exp_bits.
 
+A long transfer with bit ``DmLongSeqLenLsb`` of its immediate set takes its
+length and address from the sequencer instead: ``lzp_xfer_len_t`` in the
+low bits of the b operand gives 1 to 512 bytes, a byte offset from the
+pointer of up to 4,095, and a flag that makes the operand little-endian
+whatever the descriptor's byte order. A long load with bit ``DmLongKeyLsb``
+set writes every word with its secret tag set. These are the transfers of
+the key images planned for the key programs, none of which the ROM runs
+yet; ``make test-dma`` covers them (``seq_load_lengths`` to
+``key_image_parts``).
+
 A load cuts the byte stream of its burst into 32-byte words. A big-endian
 operand has its short top word first and a little-endian operand has it
 last. The m-th word of the burst then ends in beat first + 2m, where first
@@ -774,6 +806,15 @@ ENTROPY_ERROR. A stop that arrives after the word was taken lets the write
 finish, as a stop after the word of RN_BLIND lets the blinded scalar finish.
 ``lzp_rand`` then answers the sequencer as for RN_BLIND, with no register
 write. After a timeout it answers with the error flag set and writes nothing.
+
+RN_LBITS draws 1 to 65 entropy words, the count in the low byte of the b
+operand, into the region of the immediate from its word 0 up, four to a
+256-bit word, with the lanes above the last word zero and every word
+tagged. A group waits while the group before it still waits for the
+transfer port, and a stop drops a waiting group. A timeout lets a completed
+group land and then answers with the error flag set. A count of 0 or above
+65 is answered with the error flag and no draw. The ROM does not use
+RN_LBITS yet; ``make test-rand`` covers it.
 
 The word is written with its secret tag clear. The first stage has no source
 of tags, and a tagged r would tag EB and, through its windows, the result,
@@ -832,14 +873,14 @@ Secret Tags
 -----------
 
 Every bnmem word and each long context carries a secret tag. Key data read
-from a slot span or a key image sets it. A long result is tagged when a
+from a slot span sets it (later stage). A long result is tagged when a
 source is tagged, when its modulus context is tagged, or when a window of a
 tagged exponent chose its operand. A context loaded from a tagged word is
-tagged. Only the release step of a long-key program clears a tag, after
+tagged. Only the release step of a later-stage program clears a tag, after
 its release check has passed, on the words it stores. A store of a tagged
 word is refused and ends the job with FAULT. The first stage has no source of
 tags. The unit test of ``lzp_bn`` drives the tag input of the transfer port,
-which the second stage connects to the key store, to exercise these rules.
+which the later stage connects to the key store, to exercise these rules.
 
 The plan ended the job with FAULT when the cursor reads a bit of a tagged
 exponent word in bit mode. As built, ``lzp_bn`` answers LBIT with the error
@@ -884,50 +925,6 @@ running in the multiplier. The drain waits for ``lzp_bn`` to be idle, and
 the scrub of bnmem is requested with the register-file scrub for every job
 with a long opcode, including one refused for its lengths.
 
-Key Objects and Long-Key Programs
----------------------------------
-
-Each key slot gains 14 flops of metadata beside its 576 bits: a kind, a
-binding and a span length (``lzp_key_meta_t``). ``lzp_keystore`` writes them
-with the key from KEY_CMD, from the first beat of the secure port, from
-KEYGEN and from the span write of FFDH_KEYGEN, and clears them with the key.
-The EC read of a job compares the kind and binding with the job's curve
-entry. A registered vector with one bit per curve entry, set while a valid
-EC slot is bound to it, is built by one flat loop over the slots and feeds
-both the admission check of CURVE_LOAD in ``lzp_seq`` and the commit of
-``lzp_curvetab``, which refuses a commit in whose edge the bit is set.
-
-A span is checked in one step (KS_SPAN) by comparing the valid, owner, kind
-and binding bits of all slots against a window mask formed from
-``key_slot`` and L, with no nested loop. An accepted span is streamed to
-``lzp_bn`` as 256-bit words repacked from the 576-bit slots, ceil(576L/256)
-words, and the job's window is latched for zeroization and loss until the
-job ends. FFDH_KEYGEN writes its destination span the other way (KS_SPANW
-and BN_LKOUT), and the key store holds host and secure-port writes to the
-window from the ownership check to the last word.
-
-``lzp_bn`` takes the key stream into bnmem tagged (BN_LKEY), cuts the
-components out of S by 64-bit offset and length (BN_LEXTR, tagged as their
-source), returns the header word to the sequencer (BN_LHEAD), writes p or q
-of a named group from the generated constant table ``lzp_bn_group`` (BN_LGRP,
-untagged), and clears the tags of a checked result (BN_LREL), the only
-instruction besides the scrub that clears a tag. Key images in memory arrive
-through DM_LLOAD with the key bit, which tags every word it writes, and with
-the lengths and offsets of each part from the sequencer. ``lzp_rand`` draws
-the words of c for FFDH_KEYGEN with RN_LBITS.
-
-The programs sit in two ROM files, ``lzp_seq_rom_rsa`` (RSA_PRIV from 2,048,
-RSA_CRT from 2,304) and ``lzp_seq_rom_ffdh`` (FFDH_KEYGEN from 2,560, FFDH
-from 2,688). Each reads its key, sets its context lengths from the header or
-the group, runs the checks of the interface specification in its order of
-checks, draws its blinding words, exponentiates in fixed 4-bit windows,
-runs its release check, releases the result and stores it. The two CRT
-halves run in the two long contexts at the word count of the longer prime.
-
-The region maps, the facts of the built RTL and its departures from this
-design are not yet recorded here, because the units of this stage had not
-reported them when this section was written.
-
 Long-Integer Budgets
 --------------------
 
@@ -957,7 +954,7 @@ MODEXP, 4,096 and 4,096 bits       5,137 at s = 64              about 4,300  abo
 MODEXP, 4,096 bits, PRIME          5,217 and 1 plain at s = 64  about 4,400  about 10,819,000  28.2 ms
 =================================  ===========================  ===========  ================  ==========
 
-The long-key jobs are planned in the table below, on the same rules.
+The later-stage jobs are planned in the table below, on the same rules.
 
 =============================  ==============================================  ================  ==========
 Job                            Products                                        Planned total     At 384 MHz

@@ -17,10 +17,12 @@ running the design, which did not yet exist.
 
 The long-integer extension was checked the same way before its RTL, by
 working jobs through its plan against the requirements. Its findings are
-listed in section 3. Both stages of the extension are specified, and the
-second (typed key objects, RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH) is being
-built. Section 3 names the test that covers each finding and says which of
-them has not yet run on the RTL. This document does not record results.
+listed in section 3. The first stage of the extension is built. Of the
+second, the slot metadata and the binding of elliptic-curve keys are
+specified, and the RSA and FFDH programs are not. The tests that cover each
+finding are named in section 3, and this document does not record their
+results on the RTL. The parts that belong to the RSA and FFDH programs have
+no test yet.
 
 2. Findings
 ===========
@@ -179,36 +181,38 @@ in ``make test-top-long-int``, and CI runs all but the longest of them
        d = (y - 1)/N. The same job on an RSA key returned p, and FFDH under a
        host-chosen prime p' with a smooth p' - 1 gave x by Pohlig-Hellman.
      - high
-     - Every slot carries a kind, a binding and a span length. An RSA key
-       carries its n (or p and q) and e, an FFDH key names one of six groups
-       in a constant table, and an EC key its curve entry. No key is
-       exponentiated under a modulus from the descriptor, MODEXP reads no
-       slot, an EC job reads only an EC slot bound to its entry, and
-       CURVE_LOAD of an entry that a valid EC slot is bound to ends with
-       CURVE_ERROR (Lanzhou-PKA Interface Specification, sections Slot
-       Metadata and Key Objects).
-     - ``modexp_ignored_fields`` (MODEXP with KEY_IN_SLOT on a slot key,
-       predicted from in2). The EC-binding and CURVE_LOAD refusals are
-       checked by the reference model in every top-level case that loads
-       a key. The cases of the test plan section Key Objects (``keyobj_*``)
-       for the N^2 job on an EC slot and on an RSA span, an EC key on
-       another entry and CURVE_LOAD over a bound entry are not yet written,
-       and none has run on the RTL of this stage.
+     - Partial. Every slot carries a kind, a binding and a span field. An
+       elliptic-curve job reads only an EC slot bound to its curve entry,
+       and a CURVE_LOAD of an entry that a valid EC slot is bound to ends
+       with CURVE_ERROR, at admission or at its commit (Lanzhou-PKA
+       Interface Specification, sections Slot Metadata and Commit Rule).
+       MODEXP reads no slot and takes its exponent from memory only. Open:
+       RSA keys that carry their own n (or p and q) and e, and FFDH keys
+       bound to a named group, come with the RSA and FFDH programs.
+     - Partial. ``modexp_ignored_fields``, whose MODEXP and MODEXP_PUB jobs
+       set KEY_IN_SLOT on a slot key and are predicted from the exponent at
+       in2. The cases of Lanzhou-PKA Top-Level Tests, section Key Objects,
+       for an EC key on another entry, a slot of another kind, the binding
+       written by KEYGEN and CURVE_LOAD over a bound entry or during the
+       commit of a bound slot. Open: the N^2 job on an RSA key and FFDH
+       under a host-chosen prime, which no program of this revision can
+       run.
    * - R11
      - Spans had no boundaries. A wrong public block or a span start off by
        one read words of two keys, failed the release check and zeroized both
        keys. A span sized by H = ceil(bits(p)/64) could not hold a q longer
        than p.
      - medium
-     - A head slot carries the kind and L, continuation slots name their
-       head, and a span never passes slot 63. n is computed as p*q and e is
-       taken from the header, so a descriptor mistake ends with KEY_ERROR and
-       zeroizes nothing. K is taken from the longer of p and q.
-     - ``rsa_crt_unequal_primes`` and ``rsa_crt_unequal_2048`` (unequal p
-       and q), ``rsa_bad_key`` (header and component refusals). The span
-       cases of the test plan section Key Objects (span start off by one,
-       half-loaded span, span past slot 63, span with a slot of another
-       ring) are not yet written. None has run on the RTL of this stage.
+     - Partial. Every slot carries the kind, the binding and the span field
+       that a span needs, so a head can carry its kind and length and a
+       continuation slot can name its head. Open: the span rules (no wrap
+       past slot 63, every slot checked before use), n computed as p*q, e
+       taken from the key and H from the longer of p and q come with the
+       RSA and FFDH programs.
+     - Partial. The KEY_CMD and secure-port cases of Lanzhou-PKA Top-Level
+       Tests, section Key Objects, write every kind with its binding and
+       span field. Open: no case reads a span, because no program of this
+       revision does.
    * - R12
      - Tags were lost on RSA_CRT intermediates. Values mod p are products and
        lost the tag, and the modulus buffer holding p had none, so one wrong
@@ -218,14 +222,16 @@ in ``make test-top-long-int``, and CI runs all but the longest of them
        operands, and only the release step clears one, after its check. The
        modulus buffer and the accumulators are scrubbed at the end of every
        long job and belong to the key-isolation proof.
-     - Tag rules in ``make test-bn`` through the tag input of the transfer
-       port (planted bug M35 is killed there), and refused tagged stores in
-       ``make test-dma`` (``long_store_tagged``, ``long_store_lookup``,
-       ``long_tag_after_lookup``). A planted bug that stores an RSA_CRT
-       intermediate region has not yet been run. The scrub of the
-       multiplier's modulus buffer and accumulators, and a key-isolation
-       proof that includes bnmem and the modulus buffer, are not built
-       (Lanzhou-PKA Architecture, section Stops and Scrub).
+     - Tag rules in ``make test-bn``, through the tag input of the transfer
+       port: a tagged B of LMUL, tags from an exponent word through LWSEL and
+       LMULW (planted bug M35 is killed there), the error flag of LBIT on a
+       tagged word, and the bnmem scrub of every word and tag. Refused and
+       zeroed tagged stores in ``make test-dma`` (``long_store_tagged``,
+       ``long_store_lookup``, ``long_tag_after_lookup``). The RTL does not clear the multiplier's
+       modulus buffer, context tags or accumulators at the scrub
+       (Lanzhou-PKA Architecture, section Stops and Scrub), so that part of
+       the fix is not built. No key-isolation proof includes bnmem or the
+       modulus buffer yet.
    * - R13
      - RSA without CRT released its result unchecked. A fault that forces one
        window to zero gives b^(d - w*16^i), and about 512 faulted runs give d.
@@ -233,11 +239,8 @@ in ``make test-top-long-int``, and CI runs all but the longest of them
      - The RSA_PRIV key holds e, y^e = b is checked before the store, and the
        exponent is blinded as d + r*(e*d - 1). MODEXP, whose exponent the
        host holds, has no release check, as the specification states.
-     - ``rsa_priv_inconsistent_key``, ``rsa_crt_inconsistent_key`` and
-       ``rsa_crt_inconsistent_2048``, whose keys fail the release check and
-       must end with FAULT, a zero result and the span zeroized. Fault
-       injection into a running RSA_PRIV or RSA_CRT exponentiation is not
-       yet written. None has run on the RTL of this stage.
+     - None yet. RSA_PRIV and RSA_CRT belong to the later stage, which is
+       not built.
    * - R14
      - The budgets left out R^2 mod m, which takes about a quarter of an
        RSA-2048 public job where under 2 % had been assumed, the FULL_CHECK
@@ -247,10 +250,11 @@ in ``make test-top-long-int``, and CI runs all but the longest of them
        Budgets, count all three. R^2 mod m is planned at about 29 % of an
        RSA-2048 public job.
      - The drains of dependent products are measured by
-       ``make test-gfpmul-long``. The long-key cases ``rsa_crt_2048``,
-       ``rsa_priv_2048`` and ``rsa_crt_4096`` and the equal-count target
-       ``make test-const-keys`` print job counts, but none has run on the
-       RTL of this stage and no total is compared with a budget.
+       ``make test-gfpmul-long``. No job total is measured against the
+       budgets. The top-level cases ``modexp_pub_<bits>`` and
+       ``modexp_<bits>`` print the record and port count of each job, and
+       ``make test-seq-modexp`` prints counts for its own model of the
+       memory port, but none of these is compared with a budget or recorded.
 
 4. Findings of the Code Review of the Long-Integer Stage
 ========================================================

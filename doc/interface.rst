@@ -19,9 +19,7 @@ public-key validation, a plain point multiplication and X25519. Curves are
 data held in a 16-entry curve table and loaded by a job. Private keys live in
 64 write-only key slots, each owned by one of 16 job rings. The
 long-integer programs of section 12 add modular exponentiation with moduli of
-256 to 4,096 bits, RSA private-key operations with and without CRT, and
-finite-field Diffie-Hellman in six named groups, on keys that span several
-slots.
+256 to 4,096 bits.
 
 Host software places 64-byte descriptors in up to 16 rings in host memory and
 writes the new producer index to the ring's doorbell register. The engine
@@ -335,7 +333,7 @@ The AXI4-Lite and secure key structs are laid out as the next table gives.
      - Binding (section 9.2)
    * - ``lzp_skey_req_t.meta.span``
      - [79:75]
-     - Span length L of a head slot (section 9.2)
+     - Span field (section 9.2)
    * - ``lzp_skey_req_t.slot``
      - [74:69]
      - Key slot, 0 to 63
@@ -401,8 +399,8 @@ engine relies on it. Responses with different IDs can return in any order.
      - Not used
      -
 
-The operands, key images and results of the long-integer programs move in
-bursts of 1 to 33 beats of IDs 1 and 2, as sections 12.2 and 12.10 give.
+The operands and results of the long-integer programs move in bursts of 1
+to 33 beats of IDs 1 and 2, as section 12.2 gives.
 
 At most 8 reads (IDs 0 and 1 together) and at most 4 writes (IDs 2 and 3
 together) are outstanding. A descriptor prefetch is issued only while the
@@ -415,8 +413,7 @@ port.
 A program issues each operand load when it reaches the load, without waiting
 for the data of earlier loads, and the engine holds up to 8 loads at once.
 CURVE_LOAD issues its seven loads and VERIFY its five at the start of the
-program, and no other elliptic-curve program has more than three loads. The
-loads of the long-integer programs are given in sections 12.2 and 12.10. An operand that
+program, and no other program has more than three loads. An operand that
 crosses a 4 KiB boundary is read in two bursts, which count as two reads, so
 the 8 reads are reached only when loads cross a boundary. The table below
 gives the most reads outstanding with no other traffic on the port, where the
@@ -478,18 +475,17 @@ the use of every word.
 Secure Key Port
 ---------------
 
-The secure key port loads one 576-bit key into one slot in 9 beats of 64
-bits. Beat j carries key bits [64j+63:64j], and the beat with ``last`` set
-ends the load. The slot, ring and key metadata (``meta``) of the first beat
-apply to the whole load, and those fields are ignored in the later beats. A load ends at its beat
-with ``last`` or at its ninth beat, whichever comes first. The engine then
-pulses ``skey_rsp_valid_o`` for one cycle with the status. A load that
-ends REFUSED or ABORTED at its ending beat is answered in the cycle after
-that beat. A complete load first
-writes its slot, which takes one cycle more, or longer while the key reads
-of a running job hold the key store, and ``skey_ready_o`` stays low until
-then. The next load can start in the cycle of the pulse. The status values
-are listed in the table below.
+The secure key port loads one 576-bit key into one slot in 9 beats of 64 bits.
+Beat j carries key bits [64j+63:64j], and the beat with ``last`` set ends the
+load. The slot, ring and key metadata (``meta``) of the first beat apply to
+the whole load, and those fields are ignored in the later beats. A load ends
+at its beat with ``last`` or at its ninth beat, whichever comes first. The
+engine then pulses ``skey_rsp_valid_o`` for one cycle with the status. A load
+that ends REFUSED or ABORTED at its ending beat is answered in the cycle after
+that beat. A complete load first writes its slot, which takes one cycle more,
+or longer while the key reads of a running job hold the key store, and
+``skey_ready_o`` stays low until then. The next load can start in the cycle of
+the pulse. The status values are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -503,7 +499,7 @@ are listed in the table below.
    * - REFUSED (1)
      - The slot was loading or owned by another ring at the first beat, or
        the first beat named a slot or ring that the build lacks (section
-       9.4) or a key kind of 5 to 7 (section 9.2). Every beat was taken and
+       9.4) or a kind of 5 to 7 (section 9.2). Every beat was taken and
        dropped, and the slot is unchanged.
    * - ABORTED (2)
      - An accepted load did not complete. ``last`` came before the ninth
@@ -815,12 +811,10 @@ gives. Descriptor i of a ring is read from ``DESC base + 64 * (i mod 2^SIZE)``.
      - Program, see section 5.3.
    * - 1
      - curve
-     - Curve entry, 0 to 15, or the group of FFDH_KEYGEN and FFDH (section
-       12.11).
+     - Curve entry, 0 to 15.
    * - 2
      - flags
-     - [0] COFACTOR, [1] IN_BIG, [2] OUT_BIG, [3] KEY_IN_SLOT, [4] PRIME,
-       [5] FULL_CHECK, [7:6] ignored.
+     - [0] COFACTOR, [1] IN_BIG, [2] OUT_BIG, [3] KEY_IN_SLOT, [7:4] ignored.
    * - 3
      - key_slot
      - Key slot, 0 to 63.
@@ -853,10 +847,7 @@ The flags act as follows. COFACTOR selects cofactor ECDH and is ignored by
 every other opcode. IN_BIG reads field elements and scalars in memory as
 big-endian, and OUT_BIG writes them big-endian. Otherwise they are
 little-endian. KEY_IN_SLOT takes the scalar of POINT_MUL and X25519 from the
-key slot instead of from in1, and the key of RSA_PRIV, RSA_CRT and FFDH from
-a span instead of from in1 (section 12.1). It is ignored by every other
-opcode. PRIME and FULL_CHECK are used only by the long-integer opcodes of
-section 12.1.
+key slot instead of from in1, and is ignored by every other opcode.
 
 Completion Record
 -----------------
@@ -897,7 +888,7 @@ nothing, which is a descriptor that never started (DESC_ERROR, and ABORTED
 from the flush) or a job refused by the first three checks of section 5.5
 (BAD_OPCODE, BAD_CURVE, CURVE_ERROR for a ring without CURVE_PERM or for an
 entry that a valid EC slot is bound to, and KEY_ERROR for a key slot byte
-that names no slot), or by the first three checks of sections 12.4 and 12.13.
+that names no slot).
 
 Opcodes and Operands
 --------------------
@@ -951,7 +942,7 @@ listed in the table below.
        at in1 (32 bytes)
      - u of k*P at out0 (32 bytes).
 
-Opcodes 0x09 to 0x0E are the long-integer programs of section 12.1.
+Opcodes 0x09 and 0x0A are the long-integer programs of section 12.1.
 
 Byte order applies to each operand separately. Big-endian means the byte at
 the lowest address is the most significant. Inputs are zero-extended to 576
@@ -1004,7 +995,7 @@ apply, the first in the order of the checks of section 5.5 is reported.
        already stored stay in memory.
    * - 0x04
      - BAD_OPCODE
-     - The opcode is 0x00 or above 0x0E. Nothing ran.
+     - The opcode is 0x00 or above 0x0A. Nothing ran.
    * - 0x05
      - BAD_CURVE
      - The curve byte is above 15, the entry is not valid, or its field type
@@ -1015,11 +1006,9 @@ apply, the first in the order of the checks of section 5.5 is reported.
      - The key slot byte names no slot of the build (above 63, or a slot
        that a smaller build lacks), or the slot the job reads is not valid,
        not owned by the job's ring, scrubbing or loading, or not of kind EC
-       bound to the job's curve entry (section 9.2). KEYGEN's slot write
-       was refused. A Weierstrass key from a slot is not below n, or is 0
-       for SIGN. For the long-key programs, a span, key image or key failed
-       a check of section 12.13, or the span write of FFDH_KEYGEN was
-       refused.
+       bound to the job's curve entry (section 9.2). KEYGEN's slot write was
+       refused. A Weierstrass key from a slot is not below n, or is 0
+       for SIGN.
    * - 0x07
      - POINT_INVALID
      - An input point failed its checks (range, on curve, not infinity,
@@ -1033,8 +1022,7 @@ apply, the first in the order of the checks of section 5.5 is reported.
      - A release check failed, or a store of key material was refused.
        Nothing is written, and the job's key slot (the slot it read, or the
        destination of KEYGEN) is zeroized if the job's ring may write it
-       (section 9.7). A long-key job zeroizes every slot of its span in the
-       same way (section 12.15).
+       (section 9.7).
    * - 0x0A
      - CURVE_ERROR
      - CURVE_LOAD from a ring without permission, or of an entry that a
@@ -1050,8 +1038,8 @@ apply, the first in the order of the checks of section 5.5 is reported.
        the descriptor was flushed without running.
    * - 0x0D
      - KEY_ZEROIZED
-     - The job's key slot, or a slot of its span (section 9.7), was zeroized
-       while the job ran. No result is written after the zeroization.
+     - The job's key slot was zeroized while the job ran. No result is
+       written after the zeroization.
    * - 0x0E
      - SCALAR_RANGE
      - A Weierstrass scalar from memory (POINT_MUL) is not below n.
@@ -1059,9 +1047,8 @@ apply, the first in the order of the checks of section 5.5 is reported.
 Order of Checks
 ---------------
 
-An elliptic-curve job checks its descriptor and inputs in the fixed order
-below, and the first failed check gives the status. Sections 12.4 and 12.13
-give the order for the long-integer opcodes.
+A job checks its descriptor and inputs in the fixed order below, and the
+first failed check gives the status.
 
 1. Opcode (BAD_OPCODE).
 2. Curve byte, entry valid and field type (BAD_CURVE). For CURVE_LOAD, the
@@ -1212,12 +1199,12 @@ EC key bound to the entry, executes nothing and leaves the existing entry
 unchanged, valid or not. Both refusals are made at check 2 of section 5.5,
 with a cycle count of 0. A permitted load invalidates the entry before it
 reads the block and then writes its values into the entry itself. The entry
-becomes valid again only when every check has passed at the end of the load,
-and when no valid slot has kind EC and binding equal to the entry in the edge
-of the commit. A slot bound to the entry that becomes valid during the load
-(by a key-window commit or a secure-port load) therefore ends the load with
-CURVE_ERROR at its commit. A load that fails a check, or ends with ABORTED,
-BUS_ERROR or a ring reset, leaves the entry invalid. A successful load sets the entry's bit in
+becomes valid again only when every check has passed at the end of the load
+and no valid slot has kind EC and binding equal to the entry at the commit. A
+slot bound to the entry that becomes valid during the load (by a key-window
+commit or a secure-port load) therefore ends the load with CURVE_ERROR at its
+commit. A load that fails a check, or ends with ABORTED, BUS_ERROR or a ring
+reset, leaves the entry invalid. A successful load sets the entry's bit in
 CURVE_VALID.
 
 Only one job executes at a time, and a job takes the entry that is valid when
@@ -1567,84 +1554,57 @@ Slot Metadata
 -------------
 
 Beside its 576 key bits, each slot holds metadata of three fields: a kind of
-3 bits, a binding of 6 bits and a span of 5 bits. The metadata is written with
-the key by every writer (sections 9.4 to 9.6) and cleared to zero with the key
-by every zeroization, scrub and reset. It is not readable on any register, and
-SLOT_VALID, SLOT_SCRUB and SLOT_OWNER keep their meaning. The metadata is
-checked only when a job uses the slot, never when it is written, so a write
-with a binding or span that no program accepts is taken, and a job that uses
-the slot ends with KEY_ERROR. The kinds are listed in the table below.
+3 bits, a binding of 6 bits and a span field of 5 bits. The metadata is
+written with the key by every writer (sections 9.4 to 9.6) and cleared to
+zero with the key by every zeroization, scrub and reset. It is not readable
+on any register, and SLOT_VALID, SLOT_SCRUB and SLOT_OWNER keep their
+meaning. The metadata is checked when a job uses the slot, never when it is
+written, so a write with a binding that no job accepts is taken, and a job
+that reads the slot ends with KEY_ERROR. The kinds are listed in the table
+below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 8 34 28 18
+   :widths: 14 8 78
 
    * - Kind
      - Code
-     - Slot holds
-     - Binding
-     - Span
+     - Use
    * - EC
      - 0
-     - An elliptic-curve scalar in key bits [575:0]
-     - Curve entry, 0 to 15, with bits [5:4] zero
-     - Not used
+     - An elliptic-curve scalar in key bits [575:0]. The binding is the curve
+       entry, 0 to 15, with bits [5:4] zero.
    * - RSA_CRT
      - 1
-     - Head of an RSA CRT key (section 12.10)
-     - Not used
-     - L
+     - Part of an RSA CRT key.
    * - RSA_PRIV
      - 2
-     - Head of an RSA private key (section 12.10)
-     - Not used
-     - L
+     - Part of an RSA private key.
    * - FFDH
      - 3
-     - Head of an FFDH private key (section 12.10)
-     - Group, 0 to 5 (section 12.11)
-     - L
+     - Part of a finite-field Diffie-Hellman private key.
    * - CONT
      - 4
-     - A continuation slot of a span
-     - Slot number of the span's head
-     - Not used
+     - Continuation of a key held in several slots.
 
-A field marked as not used is stored as written and ignored. Codes 5 to 7
-name no kind. A KEY_CMD that names one is refused with SLVERR, and a
-secure-port load that names one at its first beat is refused (REFUSED).
-Nothing changes in either case.
+Kinds 1 to 4 are reserved for keys that occupy several slots. A slot of one
+of these kinds is written, owned and cleared like any other, but no program
+of this revision reads it, and the binding and span fields of such a slot
+are stored as written and used by no job. The span field of an EC slot is
+stored and ignored. Codes 5 to 7 name no kind. A KEY_CMD that names one is
+refused with SLVERR, and a secure-port load that names one at its first beat
+is refused (REFUSED). Nothing changes in either case.
 
-A long key occupies a span of L consecutive slots, from its head at
-``key_slot`` to ``key_slot + L - 1``. A span never wraps past the last slot,
-so ``key_slot + L`` is at most 64. The 576-bit contents of the span's slots,
-head first, form one little-endian bit string S, in which slot i of the span
-holds S bits [576i+575:576i]. The key window and the secure key port write
-one slot at a time, so software writes each slot of a span with its own
-metadata: the head with its kind, binding and L, and every other slot with
-kind CONT, the head's slot number as binding and span 0. FFDH_KEYGEN writes
-a whole span (section 9.6).
+An elliptic-curve job that reads its key from a slot (ECDH and SIGN, and
+POINT_MUL and X25519 with KEY_IN_SLOT) needs the slot valid, owned by the
+job's ring, of kind EC and bound to the descriptor's curve entry (binding
+equal to the curve byte). A job that fails this ends with KEY_ERROR at check
+5 of section 5.5, in the same cycle as a job whose slot is not valid, and
+nothing is zeroized. MODEXP_PUB and MODEXP read no slot.
 
-A job uses a slot only under the rules below. A job that breaks one ends
-with KEY_ERROR, and nothing is zeroized.
-
-* An elliptic-curve job that reads its key from a slot (ECDH and SIGN, and
-  POINT_MUL and X25519 with KEY_IN_SLOT) needs the slot valid, owned by the
-  job's ring, of kind EC, and bound to the descriptor's curve entry (binding
-  equal to the curve byte). The check is made at check 5 of section 5.5.
-* A job that reads a span (RSA_PRIV, RSA_CRT and FFDH with KEY_IN_SLOT) needs
-  the head valid, owned by the job's ring and of the program's kind, with
-  ``key_slot + L <= 64``, and every other slot of the span valid, owned by
-  the job's ring, of kind CONT and bound to ``key_slot``. A slot that is
-  loading or scrubbing fails. Section 12.10 adds the checks of L and of the
-  key's contents.
-* No elliptic-curve job reads a slot of another kind than EC, and no
-  long-integer job accepts an EC slot as head or continuation. MODEXP_PUB and
-  MODEXP read no slot.
-
-A CURVE_LOAD of entry E is refused while any valid slot has kind EC and
-binding E (section 6.2). Slots that are loading, and slots of other kinds,
-never block a CURVE_LOAD.
+A CURVE_LOAD of entry E is refused while any valid slot, of any ring, has
+kind EC and binding E (sections 6.2 and 6.3). Slots that are loading or
+scrubbing, and slots of other kinds, never block a CURVE_LOAD.
 
 Ownership Rule
 --------------
@@ -1686,16 +1646,14 @@ fields writes an EC key bound to curve entry 0.
      - Binding of section 9.2.
    * - [28:24]
      - span
-     - Span length L of a head slot, section 9.2.
+     - Span field of section 9.2.
 
 The commit writes all 576 bits and the metadata in one step. It is accepted,
 with BRESP OKAY, when SCRUB_DONE is set, the kind is 0 to 4 and the ownership
 rule allows it, and refused with SLVERR otherwise (before SCRUB_DONE, kind 5
-to 7, slot owned by another ring, scrubbing or loading). A commit to a slot
-that FFDH_KEYGEN is writing waits until that write has ended, and is then
-judged against the slot as the write left it. The window is cleared to zero after every KEY_CMD write, accepted
-or refused, so words not written since the last commit are zero. The window
-reads as zero.
+to 7, slot owned by another ring, scrubbing or loading). The window is cleared
+to zero after every KEY_CMD write, accepted or refused, so words not written
+since the last commit are zero. The window reads as zero.
 
 A KEY_DATA write and a KEY_CMD write never act in one edge, because the
 register port completes one write at a time. It takes a write's AW and W
@@ -1722,33 +1680,19 @@ Secure Key Port
 A secure-port load (section 2.6) is judged at its first beat by the ownership
 rule, and a load that names a slot or ring the build lacks, or a kind of 5 to
 7, is refused (sections 9.2 and 9.4). The metadata of the first beat is
-written with the key. A load whose first beat names a slot that FFDH_KEYGEN
-is writing waits with ``skey_ready_o`` low until that write has ended, and is
-then judged. An accepted load makes the slot loading at its first beat,
-which invalidates any key it held, and makes it valid with the load's ring after
-its ninth beat. A load that does not complete zeroizes the slot, a load
-longer than one slot at its ninth beat. A refused load changes nothing.
+written with the key. An accepted load makes the slot loading at its first
+beat, which invalidates any key it held, and makes it valid with the load's
+ring after its ninth beat. A load that does not complete zeroizes the slot, a
+load longer than one slot at its ninth beat. A refused load changes nothing.
 
 Keygen Write
 ------------
 
 KEYGEN writes its key to slot ``key_slot`` in one step after the release
 check of Q and before Q is stored, with kind EC, the job's curve entry as
-binding and span 1. The ownership rule applies with the job's ring as the
-writer, and a refused write ends the job with KEY_ERROR with nothing stored.
-
-FFDH_KEYGEN writes its private key x to the span of L slots from
-``key_slot`` (L of its group, section 12.11) after the release check of y and
-before y is stored. Every slot of the span must pass the ownership rule with
-the job's ring as the writer at the start of the write. If one fails, the job
-ends with KEY_ERROR, no slot is written and nothing is stored. Otherwise the
-write fills S bits [64Kp-1:0] with x and the bits above with zero, and writes
-the head with kind FFDH, the group as binding and span L, and every other
-slot with kind CONT, ``key_slot`` as binding and span 0. The write moves
-ceil(576L/256) words of 256 bits, one a cycle, and the slots become valid
-and owned by the job's ring as it ends. From the ownership check to the end
-of the write, a key-window commit or secure-port load to a slot of the span
-waits, as sections 9.4 and 9.5 give.
+binding and a span field of 0. The ownership rule applies with the job's
+ring as the writer, and a refused write ends the job with KEY_ERROR with
+nothing stored.
 
 Zeroization
 -----------
@@ -1761,9 +1705,6 @@ A slot is zeroized by the following events.
 * A FAULT in a job that read the slot, and a FAULT in a KEYGEN whose
   ``key_slot`` names it, whether or not the key had been written, when the
   ownership rule would let the job's ring write the slot.
-* A FAULT in a job that read a span or in an FFDH_KEYGEN, for every slot of
-  the span (the destination span of FFDH_KEYGEN), each under the same
-  ownership condition. A key read from memory zeroizes nothing.
 * An accepted secure-port load that does not complete.
 
 A FAULT therefore zeroizes a slot only when it is empty, or valid and owned
@@ -1780,18 +1721,6 @@ A running job whose slot is zeroized (the slot in ``key_slot`` of an opcode
 that uses one, including the destination of KEYGEN) ends at its next
 instruction boundary with KEY_ZEROIZED, and writes no result after the
 zeroization. This holds whether or not the job has already read the key.
-The slots of a long-key job are its head from the start of the job and,
-from the edge in which its span passes the span rules (check 4 of section
-12.13), every slot of the span. The slots of FFDH_KEYGEN are its whole
-destination span from the start of the job. A continuation slot zeroized
-before the span check is found scrubbing by it, so that job ends with
-KEY_ERROR. A slot of the span zeroized after the check and before the engine
-has read it is read as zero, and the job ends with KEY_ZEROIZED. A slot of
-the destination span that is zeroized while FFDH_KEYGEN writes the span is
-not written after the edge of the zeroization. It is scrubbed, the job ends
-with KEY_ZEROIZED and y is not stored, and the other slots of the span keep
-what the write put in them. Such a span fails the span rules at its next
-use until software zeroizes or rewrites it.
 A result store that the job has already started sends all of its bursts,
 but every W beat of the job first presented after the edge of the
 zeroization carries WSTRB = 0 and zero data. A beat that is already
@@ -1863,29 +1792,13 @@ of each, are listed in the table below.
      - The order is free. The job runs on the old or the new entry whole.
    * - Ring reset and a secure-port load for that ring
      - The load is aborted (ABORTED) and the slot zeroized.
-   * - Span read of a job and a commit or secure-port load to a slot of
-       the span
-     - The job's reads go first, and a commit waits for them. A
-       secure-port load of another ring is refused. The job uses the key as
-       it read it, and neither request ends the job.
-   * - FFDH_KEYGEN span write and a commit or secure-port load to a slot of
-       the span
-     - The commit or load waits until the write has ended and is then
-       judged against the written slot, which the job's ring owns. Before
-       the ownership check, the order is free, and a slot that the host
-       makes loading or owned by another ring fails the check (KEY_ERROR).
-   * - FFDH_KEYGEN span write and a zeroize of a slot of the span
-     - The zeroized slot is not written after the edge of the zeroize and is
-       scrubbed. The job ends with KEY_ZEROIZED and stores nothing.
-   * - Zeroize of a slot of a span during the job's span read
-     - The slot is read as zero from the edge of the zeroize, and the job
-       ends with KEY_ZEROIZED at its next instruction boundary.
    * - CURVE_LOAD of entry E and a commit or secure-port load binding a
        slot to E
      - A load admitted before the slot became valid ends with CURVE_ERROR
        at its commit and leaves the entry invalid. The key is written. A
-       CURVE_LOAD that starts after the slot is valid is refused at check 2
-       with a count of 0, and the entry is unchanged.
+       CURVE_LOAD admitted after the slot is valid is refused at check 2
+       with a count of 0, and the entry is unchanged. A slot that becomes
+       valid in the cycle before the commit can fall on either side of it.
    * - CURVE_LOAD of entry E and a zeroize of the last slot bound to E
      - The order is free. A load admitted after the slot became invalid
        runs, and one admitted before it is refused.
@@ -1941,11 +1854,11 @@ Long-Integer Programs
 =====================
 
 The long-integer path computes modular exponentiation for odd moduli of 256
-to 4,096 bits on the prime multiplier. MODEXP_PUB and MODEXP take every
-operand from memory. RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH, the long-key
-programs, work on typed key objects (section 12.10) and take every length
-from the key or from a named group (section 12.11). A build that contains the
-path reads VERSION 0x00010100.
+to 4,096 bits on the prime multiplier. Its first stage consists of the
+programs MODEXP_PUB and MODEXP, and a build that contains it reads VERSION
+0x00010100. A later stage adds RSA and finite-field Diffie-Hellman programs
+on keys held in the key store, and only the parts of it that the first stage
+must leave room for are given here (section 12.10).
 
 Sections 1 to 11 apply unchanged to the elliptic-curve opcodes. They apply to
 the long-integer opcodes as well, except where this section replaces them.
@@ -1953,47 +1866,52 @@ the long-integer opcodes as well, except where this section replaces them.
 Opcodes and Descriptor
 ----------------------
 
-The opcodes of the long-integer path are listed in the table below. Lm, Le,
-Ln and Lp are the byte lengths of section 12.2. Opcode 0x00 and every opcode
-above 0x0E complete with BAD_OPCODE and a cycle count of 0.
+The opcodes of the long-integer path are listed in the table below. Lm and Le
+are the byte lengths of section 12.2. The reserved opcodes 0x0B to 0x0E
+complete with BAD_OPCODE and a cycle count of 0 until the later stage is
+built, as do 0x00 and every opcode above 0x0E.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 44 32
+   :widths: 16 8 10 36 30
 
    * - Opcode
      - Code
+     - Stage
      - Inputs
      - Outputs
    * - MODEXP_PUB
      - 0x09
+     - first
      - in0: b (Lm bytes), in1: m (Lm bytes), in2: e (Le bytes)
      - b^e mod m at out0 (Lm bytes).
    * - MODEXP
      - 0x0A
+     - first
      - in0: b (Lm bytes), in1: m (Lm bytes), in2: e (Le bytes)
      - b^e mod m at out0 (Lm bytes), see section 12.5 for PRIME.
    * - RSA_PRIV
      - 0x0B
-     - in0: b (Ln bytes). Key: the span at ``key_slot`` when KEY_IN_SLOT is
-       set, else the key image at in1
-     - y = b^d mod n at out0 (Ln bytes).
+     - later
+     - Reserved.
+     -
    * - RSA_CRT
      - 0x0C
-     - in0: c (Ln bytes). Key: the span at ``key_slot`` when KEY_IN_SLOT is
-       set, else the key image at in1
-     - m = c^d mod n at out0 (Ln bytes).
+     - later
+     - Reserved.
+     -
    * - FFDH_KEYGEN
      - 0x0D
-     - Group in the curve byte. No operand
-     - x to the span at ``key_slot``, y = g^x mod p at out0 (Lp bytes).
+     - later
+     - Reserved.
+     -
    * - FFDH
      - 0x0E
-     - Group in the curve byte, in0: peer y (Lp bytes). x from the span at
-       ``key_slot`` when KEY_IN_SLOT is set, else at in1 (Lp bytes)
-     - z = y^x mod p at out0 (Lp bytes).
+     - later
+     - Reserved.
+     -
 
-MODEXP_PUB and MODEXP read the descriptor fields in the table below. The fields
+A long-integer job reads the descriptor fields in the table below. The fields
 not listed (opcode and tag) are used as section 5.1 gives.
 
 .. list-table::
@@ -2040,58 +1958,14 @@ not listed (opcode and tag) are used as section 5.1 gives.
 
 PRIME states that m is prime, and MODEXP then blinds its exponent (section
 12.5). MODEXP_PUB ignores PRIME. The engine does not test m for primality.
-The elliptic-curve opcodes ignore flag bits [7:4] and bytes 4 to 7.
+Flag bit 5 is reserved as FULL_CHECK for FFDH in the later stage. The
+elliptic-curve opcodes keep ignoring flag bits [7:4] and bytes 4 to 7.
 
-Neither MODEXP_PUB nor MODEXP reads a key slot, whatever KEY_IN_SLOT and
+Neither first-stage program reads a key slot, whatever KEY_IN_SLOT and
 ``key_slot`` hold. The exponent of MODEXP always comes from memory at in2.
 
-The long-key programs read the descriptor fields in the table below. Bytes 4
-to 7 are ignored, because every length comes from the key or the group.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 16 72
-
-   * - Bytes
-     - Field
-     - Use
-   * - 1
-     - curve
-     - Group, 0 to 5, for FFDH_KEYGEN and FFDH (section 12.11). Ignored by
-       RSA_PRIV and RSA_CRT.
-   * - 2
-     - flags
-     - [1] IN_BIG, [2] OUT_BIG, [3] KEY_IN_SLOT, [5] FULL_CHECK. KEY_IN_SLOT
-       is ignored by FFDH_KEYGEN, which always writes a span, and
-       FULL_CHECK by every opcode except FFDH. Bits [0], [4], [7:6] are
-       ignored.
-   * - 3
-     - key_slot
-     - Head of the key's span when KEY_IN_SLOT is set, and head of the
-       destination span of FFDH_KEYGEN. Ignored otherwise.
-   * - 4 to 7
-     - reserved
-     - Ignored.
-   * - 8 to 15
-     - in0
-     - Address of b (RSA_PRIV), c (RSA_CRT) or the peer y (FFDH). Ignored
-       by FFDH_KEYGEN.
-   * - 16 to 23
-     - in1
-     - Address of the RSA key image or of x of FFDH, when KEY_IN_SLOT is
-       clear. Ignored otherwise.
-   * - 24 to 39
-     - in2, in3
-     - Ignored.
-   * - 40 to 47
-     - out0
-     - Address of the result.
-   * - 48 to 55
-     - out1
-     - Ignored.
-
-The software register header names every opcode, flag, length field, kind,
-group and status code of the long-integer path.
+The software register header names the first-stage opcodes, the PRIME flag,
+the two length fields and the two new status codes.
 
 Operands
 --------
@@ -2099,13 +1973,9 @@ Operands
 The byte lengths of the operands are Lm = ceil(mod_bits / 8) and
 Le = ceil(exp_bits / 8), so Lm is 32 to 512 bytes and Le is 1 to 512 bytes.
 The base, the modulus and the result take Lm bytes each, and the exponent Le
-bytes. The long-key programs use Ln = ceil(bits(n)/8) for RSA_PRIV,
-Ln = ceil((bits(p) + bits(q))/8) for RSA_CRT, and Lp = bits(p)/8 of the group
-(256, 384 or 512 bytes) for FFDH_KEYGEN and FFDH. b, c, the peer y, x from
-memory and every result take these lengths. Every operand can start at any byte address. IN_BIG and OUT_BIG give
+bytes. Every operand can start at any byte address. IN_BIG and OUT_BIG give
 the byte order of the inputs and of the result as section 5.3 gives for
-field elements, except for an RSA key image, which is always little-endian
-(section 12.10), so a big-endian operand has its most significant byte at its
+field elements, so a big-endian operand has its most significant byte at its
 lowest address. The result is written as an Lm-byte integer, with zero bytes
 above its top bit.
 
@@ -2127,16 +1997,13 @@ for any base.
      - b^(e + r*(m - 1)) mod m, which equals b^e mod m when m is prime. For a
        composite m the result is still this value, and the reference model
        predicts it from r.
-   * - RSA_PRIV, RSA_CRT, FFDH_KEYGEN, FFDH
-     - Section 12.12.
 
 Each operand moves in one INCR burst of 16-byte beats that covers its bytes
 from the 16-byte aligned address below them, split in two where it would
 cross a 4 KiB boundary. A long burst therefore has 1 to 33 beats. The two
 bursts of a split operand are issued in address order, the part below the
 boundary first, for loads and stores and in either byte order. Operand loads
-use ID 1 and are issued in the order in0, in1, in2 by MODEXP_PUB and MODEXP,
-and in the order of section 12.13 by the long-key programs. The result store uses
+use ID 1 and are issued in the order in0, in1, in2. The result store uses
 ID 2, with WSTRB set for the result bytes only. The limits of section 2.4 on
 outstanding reads and writes apply.
 
@@ -2162,19 +2029,16 @@ codes 0x11 to 0xFF stay unused.
      - mod_bits or exp_bits is outside the limits of section 12.4. Nothing
        ran.
 
-Apart from these two, a MODEXP_PUB or MODEXP job can end only with OK,
-DESC_ERROR, BUS_ERROR, BAD_OPCODE, ENTROPY_ERROR or ABORTED. FAULT is given
-for a refused store of a tagged word (section 12.15), which neither of them
-can produce. The long-key programs use OPERAND_INVALID for their input
-checks and never LENGTH_ERROR, and section 12.13 gives their other codes.
+Apart from these two, a first-stage job can end only with OK, DESC_ERROR,
+BUS_ERROR, BAD_OPCODE, ENTROPY_ERROR or ABORTED. FAULT is given for a refused
+store of a tagged word (section 12.10), which no first-stage job can produce.
 
 Order of Long-Integer Checks
 ----------------------------
 
 A long-integer job checks its descriptor and inputs in the fixed order below,
 and the first failed check gives the status. It replaces the order of
-section 5.5 for MODEXP_PUB and MODEXP. Section 12.13 gives the order of the
-long-key programs.
+section 5.5 for these opcodes.
 
 1. Opcode (BAD_OPCODE).
 2. Lengths, with 256 <= mod_bits <= 4,096 and 1 <= exp_bits <= mod_bits
@@ -2198,7 +2062,7 @@ instruction boundary, in the order that section 5.5 gives for pending stops.
 Exponentiation
 --------------
 
-MODEXP_PUB and MODEXP work in Montgomery form with R = 2^(64s), where
+Both programs work in Montgomery form with R = 2^(64s), where
 s = ceil(mod_bits / 64) is the word count of the modulus (4 to 64). The
 engine computes its own -m^-1 mod 2^64 and R^2 mod m for every job.
 
@@ -2258,9 +2122,8 @@ MODEXP with PRIME set makes one draw, a blinding word. It takes one whole
 entropy word r in the order the port delivers it, with bit i of the word
 being bit i of r, and r can be zero. The draw follows the checks of section
 12.4 and comes before the first product. MODEXP with PRIME clear and
-MODEXP_PUB make no draw. The draw rows of these two programs are listed in the
-table below, which extends the table of section 7.2. The draws of the
-long-key programs are given in section 12.14.
+MODEXP_PUB make no draw. The draw rows of the first stage are listed in the
+table below, which extends the table of section 7.2.
 
 .. list-table::
    :header-rows: 1
@@ -2289,8 +2152,7 @@ its area, so word j holds bits [256j+255:256j]. An area of two regions holds
 any value up to 4,096 bits. bnmem is not visible at the ports, and its map
 is given for the unit tests.
 
-MODEXP_PUB and MODEXP use the map in the table below. Section 12.16 gives
-the maps of the long-key programs.
+Both programs use the map in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -2397,17 +2259,8 @@ listed in the table below. Sections 8 and 9 give everything else.
    * - Ring reset or halt of the job's ring
      - The job stops as above, its outstanding transactions respond and the
        scrub runs. No record is written.
-   * - Zeroization of a slot of the job (section 9.7)
-     - A long-key job stops as above with KEY_ZEROIZED, the scrub runs and
-       the record is written. No result is stored after the edge of the
-       zeroization. A slot of a span that is read after the edge reads as
-       zero.
-   * - Zeroization of any other slot
-     - No effect. MODEXP_PUB, MODEXP, and a long-key job that takes its key
-       from memory, have no slot.
-   * - Failed release check
-     - The job ends with FAULT, nothing is stored, and the span is zeroized
-       as section 12.15 gives.
+   * - Zeroization of any slot
+     - No effect on a first-stage job, which reads no slot.
    * - Operand load SLVERR or DECERR
      - The job stops, its outstanding transactions respond, the scrub runs
        and the record is written with BUS_ERROR. No product is formed.
@@ -2417,8 +2270,7 @@ listed in the table below. Sections 8 and 9 give everything else.
      - The record is written with ENTROPY_ERROR after the scrub.
    * - ``rst_ni``
      - Every bnmem word reads as zero, with its tag clear, from the first
-       cycle after reset. Every slot's metadata is zero. SCRUB_DONE keeps
-       the limit of section 3.
+       cycle after reset. SCRUB_DONE keeps the limit of section 3.
 
 Cycle Counts of Long Jobs
 -------------------------
@@ -2451,328 +2303,28 @@ that depends only on the program, PRIME, mod_bits, exp_bits, the check that
 failed, the memory latency and the placement.
 
 The quiet window of section 2.4 runs from the job's first product, which
-follows its last operand load, to the result store. Section 12.17 gives the
-count rules of the long-key programs.
+follows its last operand load, to the result store.
 
-Key Objects
+Later Stage
 -----------
 
-A long key is held either in a span of key slots (section 9.2) or, for RSA,
-as a key image in memory. Both hold the same little-endian bit string S. The
-head of an RSA span has kind RSA_PRIV or RSA_CRT, and the head of an FFDH
-span kind FFDH with its group as binding.
+The later stage adds RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH on keys held in
+the key store. It will take its lengths from the key or from a named group,
+never from bytes 4 to 7 of the descriptor. The first stage leaves room for it
+as follows.
 
-The first 576 bits of an RSA key's S, the head slot, form the header in the
-table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Bits of S
-     - Field
-   * - [15:0]
-     - bits(n) for RSA_PRIV, bits(p) for RSA_CRT.
-   * - [31:16]
-     - bits(q) for RSA_CRT. Must be 0 for RSA_PRIV.
-   * - [47:32]
-     - bits(e).
-   * - [63:48]
-     - Ignored.
-   * - [319:64]
-     - e, 256 bits, little-endian.
-   * - [575:320]
-     - Ignored.
-
-The components follow from bit 576, each in K words of 64 bits. Component c
-takes S bits [576 + 64Kc + 64K - 1 : 576 + 64Kc], and the bits of S above the
-last component are ignored. The components, K and the span length L of each
-kind are listed in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 28 28
-
-   * - Kind
-     - Components, c = 0 upwards
-     - K
-     - L
-   * - RSA_PRIV
-     - n, d
-     - ceil(bits(n)/64)
-     - 1 + ceil(2K/9)
-   * - RSA_CRT
-     - p, q, dp, dq, qinv
-     - ceil(max(bits(p), bits(q))/64)
-     - 1 + ceil(5K/9)
-   * - FFDH
-     - x in S bits [64Kp-1:0], no header
-     - Kp = bits(p)/64 of the group
-     - ceil(Kp/9)
-
-Common sizes are listed in the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Key
-     - K
-     - L
-     - Image bytes
-   * - RSA-1024 private
-     - 16
-     - 5
-     - 360
-   * - RSA-2048 private
-     - 32
-     - 9
-     - 648
-   * - RSA-4096 private
-     - 64
-     - 16
-     - 1,152
-   * - RSA-1024 CRT (512-bit p and q)
-     - 8
-     - 6
-     - 432
-   * - RSA-2048 CRT
-     - 16
-     - 10
-     - 720
-   * - RSA-4096 CRT
-     - 32
-     - 19
-     - 1,368
-   * - FFDH, 2,048, 3,072 and 4,096 bits
-     - 32, 48, 64
-     - 4, 6, 8
-     - Not used
-
-The header must stay within the limits below, or the job ends with KEY_ERROR.
-
-* RSA_PRIV: 256 <= bits(n) <= 4,096 and bits(q) = 0.
-* RSA_CRT: 128 <= bits(p) <= 2,048 and 128 <= bits(q) <= 2,048.
-* Both: 2 <= bits(e) <= 256, e odd, and 2^(bits(e)-1) <= e < 2^bits(e).
-* For a key in a span, the head's span field equals L of the formula.
-
-The components must pass the checks below, or the job ends with KEY_ERROR.
-Consistency of d with e and n is not checked here. A key whose components
-disagree fails the release check (section 12.15).
-
-* RSA_PRIV: n odd with 2^(bits(n)-1) <= n < 2^bits(n), and 1 <= d < n.
-* RSA_CRT: p odd with 2^(bits(p)-1) <= p < 2^bits(p), q odd with
-  2^(bits(q)-1) <= q < 2^bits(q), dp < p, dq < q and qinv < p.
-
-An FFDH key must have 1 <= x <= q - 1, and a key in a span must be bound to
-the descriptor's group and have the group's L in its span field. A failure
-ends the job with KEY_ERROR. The bits of S above x are ignored.
-
-An RSA key image in memory is S as 72L bytes, byte j holding S bits
-[8j+7:8j], at in1, whatever IN_BIG says. The engine first loads the 72 bytes
-of the header and checks it. It then loads the whole image of 72L bytes, L
-from the formula, in parts of at most 512 bytes at offsets 0, 512 and 1,024
-from in1, each part an operand for the burst rules of section 12.2. An FFDH
-x in memory is Lp bytes at in1 in the byte order that IN_BIG gives.
-
-Named Groups
-------------
-
-FFDH_KEYGEN and FFDH name their group in the curve byte, and the engine holds
-the groups in the constant table listed below. Every group has g = 2 and
-q = (p - 1)/2. A curve byte above 5 ends the job with BAD_CURVE.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 40 14 12 12 12
-
-   * - Group
-     - Prime
-     - bits(p)
-     - Lp
-     - Kp
-     - L
-   * - 0
-     - ffdhe2048 (RFC 7919)
-     - 2,048
-     - 256
-     - 32
-     - 4
-   * - 1
-     - ffdhe3072 (RFC 7919)
-     - 3,072
-     - 384
-     - 48
-     - 6
-   * - 2
-     - ffdhe4096 (RFC 7919)
-     - 4,096
-     - 512
-     - 64
-     - 8
-   * - 3
-     - 2,048-bit MODP group 14 (RFC 3526)
-     - 2,048
-     - 256
-     - 32
-     - 4
-   * - 4
-     - 3,072-bit MODP group 15 (RFC 3526)
-     - 3,072
-     - 384
-     - 48
-     - 6
-   * - 5
-     - 4,096-bit MODP group 16 (RFC 3526)
-     - 4,096
-     - 512
-     - 64
-     - 8
-
-The table is generated from OpenSSL's copies of these primes by
-``sw/gen_groups.py``. ``make groups`` writes it and ``make groups-check``
-fails when the committed table differs from what the generator writes.
-
-Key Programs
-------------
-
-The long-key programs compute their results as the table below gives, with
-r, r1 and r2 the blinding words of section 12.14. Each exponentiation uses
-the fixed 4-bit windows of section 12.5, so its instruction sequence is
-fixed by the lengths. The release check of RSA may use the binary method on
-the public e.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Program
-     - Steps
-   * - RSA_PRIV
-     - d' = d + r*(e*d - 1), y = b^d' mod n, release check y^e mod n = b,
-       store y.
-   * - RSA_CRT
-     - n = p*q (a plain product), check c < n, dp' = dp + r1*(p - 1) and
-       dq' = dq + r2*(q - 1), m1 = c^dp' mod p and m2 = c^dq' mod q,
-       h = (m1 - m2)*qinv mod p, m = m2 + q*h, release check m^e mod n = c,
-       store m.
-   * - FFDH_KEYGEN
-     - Draw c of bits(q) + 64 bits, x = (c mod (q - 1)) + 1,
-       x' = x + r*(p - 1), y = g^x' mod p, release check 1 < y < p - 1,
-       write x to the span (section 9.6), store y.
-   * - FFDH
-     - Check 1 < y < p - 1 and, with FULL_CHECK, y^q mod p = 1,
-       x' = x + r*(p - 1), z = y^x' mod p, release check 1 < z < p - 1,
-       store z.
-
-In RSA_CRT, h is (m1 - m2)*qinv mod p taken as an integer, also when
-bits(q) > bits(p) and m2 exceeds p. The result m equals c^d mod n for a
-consistent key, and y of RSA_PRIV equals b^d mod n.
-
-Order of Key-Program Checks
----------------------------
-
-A long-key job checks its descriptor, key and inputs in the fixed order
-below, and the first failed check gives the status.
-
-1. Opcode (BAD_OPCODE).
-2. FFDH_KEYGEN and FFDH: group byte at most 5 (BAD_CURVE). RSA_PRIV and
-   RSA_CRT ignore the curve byte.
-3. Key slot byte, when the opcode uses a slot (RSA_PRIV, RSA_CRT and FFDH
-   with KEY_IN_SLOT, FFDH_KEYGEN always): the slot exists in the build, and
-   for FFDH_KEYGEN ``key_slot + L <= 64`` with L of the group (KEY_ERROR).
-4. The key. For a span, the span rules of section 9.2 and the read of the
-   span into the engine (KEY_ERROR). For an RSA key image, the header load
-   (BUS_ERROR), the header check (KEY_ERROR) and the image load (BUS_ERROR).
-   Then the header limits and L of section 12.10 (KEY_ERROR).
-5. Operand load of in0 (BUS_ERROR): b, c or the peer y. FFDH with KEY_IN_SLOT
-   clear loads x from in1 here as well.
-6. Key components (KEY_ERROR): the checks of section 12.10, and for FFDH the
-   range of x and the binding to the group.
-7. Inputs (OPERAND_INVALID): b < n for RSA_PRIV, c < n for RSA_CRT, and
-   1 < y < p - 1 for FFDH, then y^q mod p = 1 with FULL_CHECK.
-8. Draws, computation and release check (FAULT), the span write of
-   FFDH_KEYGEN (KEY_ERROR) and the result store (BUS_ERROR).
-
-Checks 1 to 3 read only the descriptor. A job that fails one of them
-executes nothing and its record has a cycle count of 0. A job that fails a
-check of steps 4 to 7 makes no draw, stores nothing and zeroizes nothing.
-KEY_ZEROIZED, ABORTED, BUS_ERROR and ENTROPY_ERROR can end the job at any
-instruction boundary, in the order that section 5.5 gives for pending stops.
-Every long-key job ends with the scrub of section 12.8.
-
-Key-Program Draws
------------------
-
-Each long-key program draws its words in the order of the table below, after
-every check of step 7 of section 12.13 and before the first product that
-uses them. Every word is taken whole as the port delivers it, with bit i of
-the word as bit i of its value, and r, r1 and r2 can be zero.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 62 20
-
-   * - Program
-     - Draws, in order
-     - Words
-   * - RSA_PRIV
-     - r
-     - 1
-   * - RSA_CRT
-     - r1, then r2
-     - 2
-   * - FFDH_KEYGEN
-     - W = Kp + 1 words of c, word i being c bits [64i+63:64i], with bit 63
-       of the last word dropped, then r
-     - Kp + 2
-   * - FFDH
-     - r
-     - 1
-
-c therefore has 64Kp + 63 = bits(q) + 64 bits. ENT_TIMEOUT, the timer and the
-stop rules of section 7.2 apply to these draws as to any other.
-
-Release Check, Tags and FAULT
------------------------------
-
-Every bnmem word and each long context of the multiplier carries a secret
-tag. Key data read from a span or from a key image sets it. A result is
-tagged when a source word is tagged, when its modulus context is tagged, or
-when its operand was chosen by a window of a tagged exponent. A context
-loaded from a tagged word is tagged. The group table is not secret, so p and
-q of a group enter untagged. Only the release step clears a tag, on the
-words of the result and only after its release check has passed. A DMA
-store of a tagged word is refused and ends the job with FAULT.
-
-A failed release check stores nothing, zeroes the result, and ends the job
-with FAULT. Every slot of the job's span, or of the destination span of
-FFDH_KEYGEN, is zeroized where the job's ring may write it, the rule of
-section 9.7 applied to each slot of the span. A key from memory zeroizes
-nothing. A key whose components disagree with each other can end in FAULT on
-its first use. A mistake in a descriptor cannot, because n, p, q and e come
-from the key and the group.
-
-Key-Program Memory
-------------------
-
-The long-key programs use bnmem as section 12.7 gives for its layout, and
-the scrub of section 12.8 ends each of their jobs. The region map of each
-program is given for the unit tests of the programs and is not visible at
-the ports.
-
-Cycle Counts of Key Programs
-----------------------------
-
-The count of a long-key job that passes its checks depends only on the
-program, the lengths (bits(n), or bits(p) and bits(q), or the group),
-bits(e) and e itself (the release check of RSA), FULL_CHECK, whether the key
-comes from a span or from memory, the memory latency and the placement of
-section 12.9. It does not depend on the values of the key, the inputs or the
-blinding words. The equal-count rule of section 11.2 applies with 200 keys
-and inputs for RSA-2048 CRT, RSA-2048 private and FFDH-2048, and with fewer
-at 4,096 bits, run by ``make test-const-keys`` outside CI.
-
-A job that fails a check of steps 4 to 7 of section 12.13 ends after a count
-that depends only on the program, the lengths read by then, the check that
-failed, the memory latency and the placement.
+* Opcodes 0x0B to 0x0E and flag bit 5 (FULL_CHECK) are reserved.
+* A key in the key store is a typed object, bound to its own parameters.
+  The slot metadata of section 9.2 is in place, and an elliptic-curve scalar
+  is bound to its curve entry. An RSA key will carry its own modulus (or
+  primes) and public exponent, and an FFDH key will name a group from a
+  constant table, in the slots of kinds 1 to 4, which no program of this
+  revision reads. A key object is never exponentiated under a modulus taken
+  from the descriptor, and no first-stage program reads a slot.
+* Every bnmem word and each long context of the modulus buffer carries a
+  secret tag. Key data read from a slot sets it, and a result is tagged when
+  a source, its modulus context or the exponent window that chose its operand
+  is tagged. Only the release step of a later-stage program clears a tag,
+  after its release check has passed. A store of a tagged word is refused and
+  ends the job with FAULT. No first-stage input is tagged, so no first-stage
+  job ends with FAULT.

@@ -64,20 +64,10 @@ below.
    * - POINT_MUL without input checks
      - ``pmul_invalid_points``
    * - Exponent taken from a key slot
-     - ``modexp_ignored_fields``, and the cases of section Key Objects for
-       the N^2 job on an EC slot and an RSA span, an EC key on another
-       entry and CURVE_LOAD over a bound entry (not yet written)
-   * - Spans without boundaries
-     - ``rsa_crt_unequal_primes``, ``rsa_crt_unequal_2048``,
-       ``rsa_bad_key``, and the span cases of section Key Objects (not yet
-       written)
-   * - Tags lost on RSA_CRT intermediates
-     - Tag rules of ``make test-bn``. A planted bug that stores an
-       intermediate region has not yet been run.
-   * - RSA without CRT released unchecked
-     - ``rsa_priv_inconsistent_key``, ``rsa_crt_inconsistent_key``,
-       ``rsa_crt_inconsistent_2048``. Fault injection into a running
-       exponentiation is not yet written.
+     - ``modexp_ignored_fields``, and the cases of section Key Objects for an
+       EC key on another curve entry, a slot of another kind and CURVE_LOAD
+       over a bound entry. No case runs the N^2 job on an RSA or FFDH key,
+       which no program of this revision reads.
    * - Long-integer budgets
      - No case checks a long count against the budgets.
        ``modexp_pub_<bits>`` and ``modexp_<bits>`` print the counts.
@@ -1029,10 +1019,17 @@ tests in the table below. All of them are in ``make test``.
        ``long_tag_after_lookup``, ``long_store_after_load``,
        ``long_withdraw`` and ``long_abort``, and the write limit of 4 in
        ``write_limit``, ``write_limit_whole`` and ``write_limit_mixed``.
+       Transfers whose length, offset and byte order the sequencer sets
+       (``seq_load_lengths``, ``seq_store_lengths``, ``seq_byte_order``,
+       ``seq_page_cross``), tagged key loads (``key_loads``) and a key image
+       in parts at offsets 0, 512 and 1,024 (``key_image_parts``).
    * - ``make test-rand``
      - RN_LWORD against a model of the transfer port's ready: the word in
        every region, the draw order, a held write, and stops before, during
        and after the entropy wait.
+       RN_LBITS with 1 to 65 words (tags, zero lanes above the count), a word
+       in every cycle, a write held by the port, a stop with a group waiting,
+       a timeout after a group, and the counts 0 and 66 refused.
    * - ``make test-seq-modexp``
      - Both programs on the sequencer with ``lzp_bn`` and the multiplier as
        RTL against GMP, with the transfers and the blinding word modelled at
@@ -1042,64 +1039,56 @@ tests in the table below. All of them are in ``make test``.
 Key Objects
 ===========
 
-The cases below test slot metadata, spans and the programs RSA_PRIV,
-RSA_CRT, FFDH_KEYGEN and FFDH (Lanzhou-PKA Interface Specification, sections
-Slot Metadata and Key Objects to Cycle Counts of Key Programs). The reference
-model predicts each job, its draws and the key FFDH_KEYGEN writes, and
-OpenSSL checks every result again (raw RSA private operations and DH
-derivation in the named groups). Small cases (RSA-1024 CRT, RSA-512 private
-and one FFDH-2048 job) are in the default list, the larger ones in
-``+list=long-key``, and the equal-count sets in ``+list=long-key-const``,
-run by ``make test-const-keys`` outside CI. The cases were written from the
-specification, and none has yet run on the RTL of this stage. Cases marked
-as not yet written are planned and have no code.
+The cases below test the slot metadata and the binding of elliptic-curve keys
+(Lanzhou-PKA Interface Specification, sections Slot Metadata, Key Window,
+Secure Key Port, Keygen Write and Commit Rule). They are the cases of
+``tests_keyobj.cpp`` and run in the default list. The reference model checks
+the kind and binding at every key read and the bound entries at every
+CURVE_LOAD, and predicts the status, the cycle count of a refused job, and
+the slot and entry states after each case. This plan does not record their
+results on the RTL.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Test
+   * - Case
      - Checks
-   * - ``rsa_priv_512``, ``rsa_priv_2048``, ``rsa_priv_4096``
-     - RSA_PRIV from a span and from a key image against OpenSSL, both byte
-       orders of b and y, with the blinding word from the model.
-   * - ``rsa_crt_1024``, ``rsa_crt_2048``, ``rsa_crt_3072``,
-       ``rsa_crt_4096``, ``rsa_openssl_keys_2048``
-     - RSA_CRT at each length, keys from OpenSSL's key generation and from
-       the harness, spans loaded through the key window, the secure port
-       and both.
-   * - ``rsa_crt_unequal_primes``, ``rsa_crt_unequal_2048``
-     - bits(q) above and below bits(p), K from the longer prime.
-   * - ``rsa_key_image_loads``
-     - Key images in memory across 4 KiB, in parts of 512 bytes, with
-       IN_BIG set to show that it does not apply to the image, and a bus
-       error on the header and on each part.
-   * - ``rsa_bad_key``, ``rsa_corner_values``
-     - Every header limit and component check (KEY_ERROR), b and c equal to
-       n (OPERAND_INVALID), b = 0 and 1, and L not equal to the formula.
-   * - ``rsa_priv_inconsistent_key``, ``rsa_crt_inconsistent_key``,
-       ``rsa_crt_inconsistent_2048``
-     - A key whose d disagrees with e fails the release check: FAULT, no
-       store, and every slot of the span zeroized where the ring may write.
-   * - ``ffdh_*`` (not yet written)
-     - FFDH_KEYGEN in each group with the span and metadata written, then
-       FFDH with the key from the span and from memory, with and without
-       FULL_CHECK, against DH derivation in OpenSSL. Peer y of 0, 1, p - 1,
-       p and an element outside the subgroup, x of 0 and q, a group byte of
-       6, a destination span past slot 63 and a destination slot of another
-       ring.
-   * - ``keyobj_*`` (not yet written)
-     - KEY_CMD and secure-port loads of kinds 5 to 7, an EC key used on
-       another curve entry, CURVE_LOAD over an entry with a bound slot and
-       a key bound during a load, the N^2 MODEXP job on an EC slot and on
-       an RSA span, a span start off by one, a half-loaded span, a span past
-       slot 63, a span with a slot of another ring, a zeroize of each slot
-       of a span before, during and after its read, and a commit and a
-       secure-port load to a span that FFDH_KEYGEN is writing.
-   * - ``const_rsa_crt_2048``, ``const_rsa_priv_2048``,
-       ``const_ffdh_2048``
-     - One count for 200 keys and inputs at 2,048 bits, in
-       ``make test-const-keys``.
+   * - KEY_CMD kinds
+     - Commits with kinds 0 to 4 are accepted with the binding and span
+       field as written. Kinds 5 to 7 get SLVERR, and the slot's key,
+       owner, state and metadata are unchanged.
+   * - Secure-port kinds
+     - A first beat with kind 5 to 7 is answered REFUSED after every beat
+       is taken, and the slot is unchanged. The metadata of the first beat
+       applies to the whole load, whatever the later beats carry.
+   * - EC scalar on another entry
+     - ECDH, SIGN, and POINT_MUL and X25519 with KEY_IN_SLOT, on an EC slot
+       bound to another curve entry, end with KEY_ERROR after the cycle
+       count of a job whose slot is not valid. Nothing is zeroized, and the slot
+       still serves a job on its own entry.
+   * - Slot of another kind
+     - The same jobs on a slot of each kind 1 to 4 end with KEY_ERROR, and
+       nothing is zeroized.
+   * - KEYGEN binding
+     - KEYGEN writes kind EC with the job's entry as binding. SIGN with the
+       new key succeeds on that entry and ends with KEY_ERROR on another,
+       and a CURVE_LOAD of the entry is refused.
+   * - CURVE_LOAD over a bound entry
+     - A valid EC slot of any ring bound to the entry refuses the load with
+       CURVE_ERROR and a count of 0, and the entry stays valid and unchanged.
+       A loading slot and slots of kinds 1 to 4 with the entry's number as
+       binding do not block it. After ZEROIZE of the last bound slot the load
+       is admitted and commits.
+   * - Bound slot committed during a load
+     - A key-window commit and a secure-port load that make an EC slot bound
+       to the entry valid while its CURVE_LOAD runs. The load ends with
+       CURVE_ERROR at its commit, the entry is left invalid and the key is
+       written.
+   * - Metadata cleared by zeroization
+     - A bound slot zeroized by ZEROIZE and by a ring reset no longer
+       blocks a CURVE_LOAD of its entry, and a slot written after its
+       scrub carries only its new metadata.
 
 Model Checks
 ============
@@ -1219,14 +1208,6 @@ is not declared there. The groups are listed in the table below.
    * - Entropy
      - Ports
      - ``ent_ready_o`` high with no word offered.
-   * - Key objects
-     - Bench
-     - Each kind written by KEY_CMD and by the secure port, a refused kind,
-       RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH with each status they can
-       give, keys from a span and from memory, FULL_CHECK, each group, a
-       CURVE_LOAD refused for a bound entry, and a zeroize of a span slot
-       during a job. These points are planned and not yet declared in the
-       wrapper.
 
 The abort and reset classes are judged by the bench when the CTRL write is
 issued, from the transfers outstanding on the memory port and the ring's
