@@ -40,7 +40,8 @@ Unit                Role
 ``lzp_alu``         modular add, subtract and compare, select, shifts, bit length
 ``lzp_inv``         constant-time inversion, binary Euclid and prime divsteps
 ``lzp_rand``        entropy port, nonce draws, blinding, random field elements
-``lzp_keystore``    64 key slots with owner and state, key window, secure port
+``lzp_keystore``    64 key slots with owner, state and metadata, key window,
+                    secure port
 ``lzp_curvetab``    16 curve entries with derived constants
 ``lzp_bn``          bnmem of 512 x 256 bits, long add, subtract, compare and copy,
                     exponent cursor, operand feed of the multiplier's long mode
@@ -277,6 +278,28 @@ one before, so its figure counts the final passes and every result chunk.
 The drain beyond C(s) is 15, 18 and 26 cycles at s = 16, 32 and 64. The first
 result chunk of a lone product leaves 140, 523 and 2,059 cycles after its
 accept.
+
+Key Store
+---------
+
+``lzp_keystore`` keeps the 576 key bits of each slot in its macros (section
+Memories) and the slot metadata of Lanzhou-PKA Interface Specification,
+section Slot Metadata, in 14 flops beside each slot, next to its owner and
+state flops. The metadata is written with the key by the key-window commit,
+the secure port and the KEYGEN write, and cleared with the owner and state
+by every zeroization, scrub and reset.
+
+A registered vector of 16 bits holds one bit per curve entry, set while a
+valid slot of kind EC is bound to that entry. It is formed from the valid,
+kind and binding flops of all 64 slots and follows a change of a slot one
+cycle later. The metadata is checked at two places, listed below.
+
+* The key read of an elliptic-curve job compares the kind and binding of the
+  slot with the job's curve entry beside the valid and owner checks, so a
+  mismatch is answered with KEY_ERROR in the same cycle as an invalid slot.
+* The sequencer refuses a CURVE_LOAD at admission when the bit of its entry
+  is set, and ``lzp_curvetab`` refuses the commit of an entry whose bit is
+  set, which leaves the entry invalid.
 
 Sequencer
 =========

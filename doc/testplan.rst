@@ -64,7 +64,10 @@ below.
    * - POINT_MUL without input checks
      - ``pmul_invalid_points``
    * - Exponent taken from a key slot
-     - ``modexp_ignored_fields`` (first stage only)
+     - ``modexp_ignored_fields``, and the cases of section Key Objects for an
+       EC key on another curve entry, a slot of another kind and CURVE_LOAD
+       over a bound entry. No case runs the N^2 job on an RSA or FFDH key,
+       which no program of this revision reads.
    * - Long-integer budgets
      - No case checks a long count against the budgets.
        ``modexp_pub_<bits>`` and ``modexp_<bits>`` print the counts.
@@ -1033,6 +1036,60 @@ tests in the table below. All of them are in ``make test``.
        RTL against GMP, with the transfers and the blinding word modelled at
        the transfer port. ``SEQ_MODEXP_ARGS=+large=1`` runs MODEXP at 2,048
        bits with PRIME and the 4,096-bit jobs, outside CI.
+
+Key Objects
+===========
+
+The cases below test the slot metadata and the binding of elliptic-curve keys
+(Lanzhou-PKA Interface Specification, sections Slot Metadata, Key Window,
+Secure Key Port, Keygen Write and Commit Rule). They are the cases of
+``tests_keyobj.cpp`` and run in the default list. The reference model checks
+the kind and binding at every key read and the bound entries at every
+CURVE_LOAD, and predicts the status, the cycle count of a refused job, and
+the slot and entry states after each case. This plan does not record their
+results on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Checks
+   * - KEY_CMD kinds
+     - Commits with kinds 0 to 4 are accepted with the binding and span
+       field as written. Kinds 5 to 7 get SLVERR, and the slot's key,
+       owner, state and metadata are unchanged.
+   * - Secure-port kinds
+     - A first beat with kind 5 to 7 is answered REFUSED after every beat
+       is taken, and the slot is unchanged. The metadata of the first beat
+       applies to the whole load, whatever the later beats carry.
+   * - EC scalar on another entry
+     - ECDH, SIGN, and POINT_MUL and X25519 with KEY_IN_SLOT, on an EC slot
+       bound to another curve entry, end with KEY_ERROR after the cycle
+       count of a job whose slot is not valid. Nothing is zeroized, and the slot
+       still serves a job on its own entry.
+   * - Slot of another kind
+     - The same jobs on a slot of each kind 1 to 4 end with KEY_ERROR, and
+       nothing is zeroized.
+   * - KEYGEN binding
+     - KEYGEN writes kind EC with the job's entry as binding. SIGN with the
+       new key succeeds on that entry and ends with KEY_ERROR on another,
+       and a CURVE_LOAD of the entry is refused.
+   * - CURVE_LOAD over a bound entry
+     - A valid EC slot of any ring bound to the entry refuses the load with
+       CURVE_ERROR and a count of 0, and the entry stays valid and unchanged.
+       A loading slot and slots of kinds 1 to 4 with the entry's number as
+       binding do not block it. After ZEROIZE of the last bound slot the load
+       is admitted and commits.
+   * - Bound slot committed during a load
+     - A key-window commit and a secure-port load that make an EC slot bound
+       to the entry valid while its CURVE_LOAD runs. The load ends with
+       CURVE_ERROR at its commit, the entry is left invalid and the key is
+       written.
+   * - Metadata cleared by zeroization
+     - A bound slot zeroized by ZEROIZE and by a ring reset no longer
+       blocks a CURVE_LOAD of its entry, and a slot written after its
+       scrub carries only its new metadata.
 
 Model Checks
 ============
