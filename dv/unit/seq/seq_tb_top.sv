@@ -112,6 +112,7 @@ module seq_tb_top
   output logic                        hkey_ready_o,
   input  logic [SlotWidth-1:0]        hkey_slot_i,
   input  logic [RingWidth-1:0]        hkey_ring_i,
+  input  logic [BindingWidth-1:0]     hkey_binding_i,
   input  logic [OperandWidth-1:0]     hkey_data_i,
   output logic                        hkey_done_o,
   output logic                        hkey_ok_o,
@@ -275,6 +276,7 @@ module seq_tb_top
     .idle_o           (idle_o),
     .kill_i           (kill_i),
     .curve_perm_i     (curve_perm_i),
+    .entry_bound_i    (entry_bound),
     .job_active_o     (job_active_o),
     .job_o            (job_running),
     .job_load_o       (job_load_o),
@@ -438,10 +440,16 @@ module seq_tb_top
     .bn_req_o      ()
   );
 
-  // window keys are EC keys bound to curve entry 0
+  logic [LzpCfg.NumCurves-1:0] entry_bound;
+
+  // window keys are EC keys bound to the entry the harness names
   lzp_key_meta_t hkey_meta;
 
-  assign hkey_meta = '0;
+  always_comb begin
+    hkey_meta         = '0;
+    hkey_meta.kind    = KIND_EC;
+    hkey_meta.binding = hkey_binding_i;
+  end
 
   lzp_keystore u_keystore (
     .clk_i            (clk_i),
@@ -485,7 +493,7 @@ module seq_tb_top
     .slot_valid_o     (),
     .slot_scrub_o     (),
     .slot_owner_o     (),
-    .entry_bound_o    (),
+    .entry_bound_o    (entry_bound),
     .scrub_done_o     (ks_scrub_done_o)
   );
 
@@ -519,6 +527,7 @@ module seq_tb_top
     .job_load_i  (job_load_o),
     .load_open_i (load_open_o),
     .job_curve_i (job_running.desc.curve[CurveWidth-1:0]),
+    .entry_bound_i(entry_bound),
     .req_valid_i (dp_valid_o[U_CTAB]),
     .req_ready_o (ct_ready),
     .req_i       (req),
