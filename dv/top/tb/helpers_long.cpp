@@ -233,7 +233,7 @@ void count_book_check(Bench& bench, const std::string& count_class, uint32_t cyc
     return;
   }
   if (found->second.first != cycles)
-    fail("count rule of section 12.11: " + where + " took " + std::to_string(cycles) + " cycles, but " +
+    fail("count rule of section 12.9: " + where + " took " + std::to_string(cycles) + " cycles, but " +
          found->second.second + " of the same class took " + std::to_string(found->second.first) + " (class: " + key +
          ")");
 }

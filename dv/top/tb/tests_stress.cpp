@@ -1069,7 +1069,7 @@ void Stress::commit_window(RingState& ring) {
                 ring.id, accepted ? "accepted" : "refused", static_cast<unsigned long long>(from));
   if ((accepted && !accept) || (!accepted && !refuse))
     fail("KEY_CMD of slot " + std::to_string(slot) + " for ring " + std::to_string(ring.id) + " answered " +
-         std::to_string(response) + " against the ownership rule" + spec("9.2"));
+         std::to_string(response) + " against the ownership rule" + spec("9.3"));
   if (!accepted) {
     ring.window_reload = true;
     zeroize_pending.insert(slot);
@@ -1150,7 +1150,7 @@ void Stress::finish_secure_load() {
     fail("secure-port load of slot " + std::to_string(load.slot) + " for ring " + std::to_string(load.ring) +
          " answered " + std::to_string(status) + " (first beat at " + std::to_string(load.first_beat) +
          ", response at " + std::to_string(end) + ", stop " + (hit_after ? "after" : hit_at ? "at" : "not at") +
-         " the first beat)" + spec("9.4"));
+         " the first beat)" + spec("9.5"));
   if (status >= 0 && status < 3) load_results[status]++;
 
   if (status == lzp::SkeyOk) {
@@ -2259,7 +2259,7 @@ void Stress::check_job(Job& job, const lzp::CompletionRecord& record, uint64_t i
     for (uint64_t rise : job.stores)
       if (rise > zeroized)
         fail(what + ": result beat with WSTRB set first presented at cycle " + std::to_string(rise) +
-             ", after the zeroization at " + std::to_string(zeroized) + spec("9.6"));
+             ", after the zeroization at " + std::to_string(zeroized) + spec("9.7"));
   }
   if (status == lzp::StOk && job.is_long) check_long_result(job);
   else if (status == lzp::StOk) check_result(job, versions, plain);
