@@ -73,6 +73,22 @@ lint:
 	$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify --inplace $(RTL_FILES)
 	@echo "lint: passed"
 
+# named-group table of lzp_bn, from the installed OpenSSL's primes
+GROUPS_GEN := sw/gen_groups.py
+GROUPS_SV  := rtl/lzp_bn_groups.sv
+
+groups:
+	python3 $(GROUPS_GEN) --out $(GROUPS_SV)
+
+# The generator's output in the build folder must equal the committed table.
+groups-check:
+	@mkdir -p $(BUILD)/groups
+	python3 $(GROUPS_GEN) --out $(BUILD)/groups/lzp_bn_groups.sv
+	diff -u $(GROUPS_SV) $(BUILD)/groups/lzp_bn_groups.sv
+	@echo "groups-check: passed"
+
+.PHONY: groups groups-check
+
 # quick build check, used before a mutant's test
 lint-verilator:
 	$(VERILATOR_LINT) -Wno-fatal --top-module lzp_top lint/waivers.vlt $(RTL_FILES)
