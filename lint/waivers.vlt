@@ -21,6 +21,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lzp_ram_1rw.sv" -match "*UseMacro*"
 lint_off -rule UNUSEDPARAM -file "*rtl/lzp_rand.sv" -match "*Cfg*"
 lint_off -rule UNUSEDPARAM -file "*rtl/lzp_bn_exec.sv" -match "*Cfg*"
 lint_off -rule UNUSEDPARAM -file "*rtl/lzp_bn_feed.sv" -match "*Cfg*"
+lint_off -rule UNUSEDPARAM -file "*rtl/lzp_bn_key.sv" -match "*Cfg*"
 
 // The dispatch request and the curve parameters are broadcast to every unit,
 // and each unit reads only the fields that its operations use.
@@ -28,6 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_rand.sv" -match "*req_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_rand.sv" -match "*curve_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_keystore.sv" -match "*req_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_curvetab.sv" -match "*req_i*"
+
+// The key streams of lzp_bn have no partner in lzp_top on this tree.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lzp_top.sv" -match "*bn_k*"
 
 // Port lists of the ASAP7 macros, whose bodies are the macros themselves.
 lint_off -file "*syn/macros/*"

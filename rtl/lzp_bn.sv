@@ -12,7 +12,8 @@ module lzp_bn
   parameter type      lm_rsp_t  = lzp_lm_rsp_t,
   parameter type      dma_req_t = lzp_bn_dma_req_t,
   parameter type      dma_rsp_t = lzp_bn_dma_rsp_t,
-  parameter type      span_t    = lzp_bn_span_req_t
+  parameter type      span_t    = lzp_bn_span_req_t,
+  parameter type      ks_word_t = lzp_ks_word_t
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -50,7 +51,17 @@ module lzp_bn
   input  logic  span_valid_i,
   input  span_t span_i,
   output logic  span_rsp_valid_o,
-  output logic  span_secret_o
+  output logic  span_secret_o,
+
+  // key stream from the key store (BN_LKEY)
+  input  logic     ks_valid_i,
+  output logic     ks_ready_o,
+  input  ks_word_t ks_word_i,
+
+  // key stream to the key store (BN_LKOUT)
+  output logic     kout_valid_o,
+  input  logic     kout_ready_i,
+  output ks_word_t kout_word_o
 );
 
   localparam int unsigned QueueDepth = Cfg.BnQueueDepth;
@@ -96,6 +107,7 @@ module lzp_bn
     S_CONTEXT,
     S_MODULUS,
     S_PRODUCT,
+    S_KEY,
     S_SCRUB
   } state_e;
 
@@ -119,6 +131,7 @@ module lzp_bn
   logic         queue_push;
   logic         queue_pop;
   logic         queue_keep;
+  logic         key_abort;
   req_t         head;
   logic         head_valid;
   state_e       state_q;
@@ -129,8 +142,9 @@ module lzp_bn
   assign head_valid  = queue_count_q != '0;
 
   // A flush drops every instruction that has not started, a push in the same
-  // cycle included. The head keeps its entry while it is in progress.
-  assign queue_keep  = state_q != S_IDLE && state_q != S_SCRUB && !queue_pop;
+  // cycle included. The head keeps its entry while it is in progress, unless
+  // it is a key stream that the flush drops.
+  assign queue_keep  = state_q != S_IDLE && state_q != S_SCRUB && !queue_pop && !key_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,6 +181,8 @@ module lzp_bn
   logic     [         1:0][BnWordWidth-1:0]                      rd_data;
   logic     [         1:0]                                       rd_secret;
   logic                                                          mem_clear;
+  logic                                                          release_valid;
+  bn_addr_t                                                      release_addr;
   bn_addr_t [NumSpans-1:0]                                       span_addr;
   bn_len_t  [NumSpans-1:0]                                       span_words;
   logic     [NumSpans-1:0]                                       span_secret;
@@ -176,20 +192,22 @@ module lzp_bn
     .NumPorts(NumPorts),
     .NumSpans(NumSpans)
   ) u_mem (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .acc_valid_i  (acc_valid),
-    .acc_write_i  (acc_write),
-    .acc_addr_i   (acc_addr),
-    .acc_secret_i (acc_secret),
-    .acc_data_i   (acc_data),
-    .acc_grant_o  (acc_grant),
-    .rd_data_o    (rd_data),
-    .rd_secret_o  (rd_secret),
-    .clear_i      (mem_clear),
-    .span_addr_i  (span_addr),
-    .span_words_i (span_words),
-    .span_secret_o(span_secret)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .acc_valid_i    (acc_valid),
+    .acc_write_i    (acc_write),
+    .acc_addr_i     (acc_addr),
+    .acc_secret_i   (acc_secret),
+    .acc_data_i     (acc_data),
+    .acc_grant_o    (acc_grant),
+    .rd_data_o      (rd_data),
+    .rd_secret_o    (rd_secret),
+    .clear_i        (mem_clear),
+    .release_valid_i(release_valid),
+    .release_addr_i (release_addr),
+    .span_addr_i    (span_addr),
+    .span_words_i   (span_words),
+    .span_secret_o  (span_secret)
   );
 
   // ===========================================================================
@@ -274,19 +292,24 @@ module lzp_bn
   // Streams
   // ===========================================================================
 
-  logic                                  exec_start;
-  lzp_bn_stream_t                        exec_op;
-  logic                                  exec_busy;
-  logic                                  exec_done;
-  logic           [       FlagWidth-1:0] exec_flags;
-  bn_word_t                              exec_word;
-  logic                                  mod_valid;
-  logic           [LongChunkIdWidth-1:0] mod_chunk;
-  bn_word_t                              mod_data;
-  logic                                  mod_ready;
-  bn_addr_t                              exec_span_a;
-  bn_addr_t                              exec_span_b;
-  bn_len_t                               exec_span_words;
+  logic                                                       exec_start;
+  lzp_bn_stream_t                                             exec_op;
+  logic                                                       exec_busy;
+  logic                                                       exec_done;
+  logic           [       FlagWidth-1:0]                      exec_flags;
+  bn_word_t                                                   exec_word;
+  logic                                                       mod_valid;
+  logic           [LongChunkIdWidth-1:0]                      mod_chunk;
+  bn_word_t                                                   mod_data;
+  logic                                                       mod_ready;
+  bn_addr_t                                                   exec_span_a;
+  bn_addr_t                                                   exec_span_b;
+  bn_len_t                                                    exec_span_words;
+  logic           [                 1:0]                      exec_acc_valid;
+  logic           [                 1:0]                      exec_acc_write;
+  logic           [                 1:0][BnBankAddrWidth-1:0] exec_acc_addr;
+  logic           [                 1:0]                      exec_acc_secret;
+  logic           [                 1:0][    BnWordWidth-1:0] exec_acc_data;
 
   lzp_bn_exec #(
     .Cfg(Cfg)
@@ -299,11 +322,11 @@ module lzp_bn
     .done_o         (exec_done),
     .flags_o        (exec_flags),
     .word_o         (exec_word),
-    .acc_valid_o    (acc_valid[PortExec]),
-    .acc_write_o    (acc_write[PortExec]),
-    .acc_addr_o     (acc_addr[PortExec]),
-    .acc_secret_o   (acc_secret[PortExec]),
-    .acc_data_o     (acc_data[PortExec]),
+    .acc_valid_o    (exec_acc_valid),
+    .acc_write_o    (exec_acc_write),
+    .acc_addr_o     (exec_acc_addr),
+    .acc_secret_o   (exec_acc_secret),
+    .acc_data_o     (exec_acc_data),
     .acc_grant_i    (acc_grant[PortExec]),
     .rd_data_i      (rd_data),
     .mod_valid_o    (mod_valid),
@@ -425,6 +448,63 @@ module lzp_bn
     table_addr = region_addr(cursor_table_q[head.ctx]) +
         BnAddrWidth'(window) * BnAddrWidth'(TableStride);
   end
+
+  // ===========================================================================
+  // Key words, group constants and tag release
+  // ===========================================================================
+
+  logic                            key_start;
+  logic                            key_busy;
+  logic                            key_done;
+  logic [1:0]                      key_acc_valid;
+  logic [1:0]                      key_acc_write;
+  logic [1:0][BnBankAddrWidth-1:0] key_acc_addr;
+  logic [1:0]                      key_acc_secret;
+  logic [1:0][    BnWordWidth-1:0] key_acc_data;
+
+  lzp_bn_key #(
+    .Cfg   (Cfg),
+    .word_t(ks_word_t)
+  ) u_key (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (key_start),
+    .op_i           (head.op),
+    .base_i         ((head.op == BN_LKOUT) ? head_a : head_d),
+    .words_i        (head.words),
+    .group_i        (head.a[2:0]),
+    .select_i       (head.b[1:0]),
+    .abort_i        (key_abort),
+    .busy_o         (key_busy),
+    .done_o         (key_done),
+    .acc_valid_o    (key_acc_valid),
+    .acc_write_o    (key_acc_write),
+    .acc_addr_o     (key_acc_addr),
+    .acc_secret_o   (key_acc_secret),
+    .acc_data_o     (key_acc_data),
+    .acc_grant_i    (acc_grant[PortExec]),
+    .rd_data_i      (rd_data),
+    .release_valid_o(release_valid),
+    .release_addr_o (release_addr),
+    .ks_valid_i     (ks_valid_i),
+    .ks_ready_o     (ks_ready_o),
+    .ks_word_i      (ks_word_i),
+    .kout_valid_o   (kout_valid_o),
+    .kout_ready_i   (kout_ready_i),
+    .kout_word_o    (kout_word_o)
+  );
+
+  // The streams and the key words never run together, so they share a port.
+  always_comb begin
+    acc_valid[PortExec]  = exec_acc_valid | key_acc_valid;
+    acc_write[PortExec]  = exec_acc_write | key_acc_write;
+    acc_addr[PortExec]   = exec_acc_addr | key_acc_addr;
+    acc_secret[PortExec] = exec_acc_secret | key_acc_secret;
+    acc_data[PortExec]   = exec_acc_data | key_acc_data;
+  end
+
+  // A flush drops a key stream in progress, as the key store drops its side.
+  assign key_abort = state_q == S_KEY && flush_i && head.op inside {BN_LKEY, BN_LKOUT} && !key_done;
 
   // ===========================================================================
   // Dependences on products in flight
@@ -553,6 +633,7 @@ module lzp_bn
     mod_ready = 1'b0;
     queue_pop = 1'b0;
     cursor_step = 1'b0;
+    key_start = 1'b0;
 
     unique case (head.op)
       BN_LCOPY:  exec_op.kind = BS_COPY;
@@ -575,10 +656,13 @@ module lzp_bn
             exec_start = 1'b1;
           end else if (head.op == BN_LCUR) begin
             queue_pop = 1'b1;
+          end else if (head.op inside {BN_LGRP, BN_LKEY, BN_LKOUT, BN_LREL}) begin
+            key_start = 1'b1;
           end
         end
       end
       S_STREAM: queue_pop = exec_done;
+      S_KEY:    queue_pop = key_done;
       S_READ: begin
         exec_start    = 1'b1;
         exec_op.kind  = BS_READ;
@@ -671,7 +755,7 @@ module lzp_bn
 
       unique case (state_q)
         S_IDLE: begin
-          if (scrub_pending_q && !exec_busy && slot_busy == '0 && !lm_valid_o) begin
+          if (scrub_pending_q && !exec_busy && !key_busy && slot_busy == '0 && !lm_valid_o) begin
             state_q         <= S_SCRUB;
             scrub_count_q   <= '0;
             scrub_pending_q <= 1'b0;
@@ -686,6 +770,7 @@ module lzp_bn
                 cursor_bits_q[head.ctx]  <= head.bit_mode;
               end
               BN_LBIT, BN_LWSEL, BN_LMULW, BN_LMODLD: state_q <= S_READ;
+              BN_LGRP, BN_LKEY, BN_LKOUT, BN_LREL: state_q <= S_KEY;
               default: state_q <= S_PRODUCT;
             endcase
           end
@@ -760,6 +845,11 @@ module lzp_bn
             state_q <= S_IDLE;
           end
         end
+        S_KEY: begin
+          if (key_done || key_abort) begin
+            state_q <= S_IDLE;
+          end
+        end
         S_SCRUB: begin
           scrub_count_q <= scrub_count_q + ScrubWidth'(1);
           if (32'(scrub_count_q) == BankWords - 1) begin
@@ -778,7 +868,7 @@ module lzp_bn
     end
   end
 
-  assign idle_o = !head_valid && state_q == S_IDLE && !exec_busy && slot_busy == '0
+  assign idle_o = !head_valid && state_q == S_IDLE && !exec_busy && !key_busy && slot_busy == '0
                && !scrub_pending_q;
 
   // ===========================================================================
@@ -813,7 +903,17 @@ module lzp_bn
     (acc_valid[PortFetch] & ~acc_grant[PortFetch]) == '0);
   a_scrub_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == S_SCRUB |-> !exec_busy && slot_busy == '0);
+    state_q == S_SCRUB |-> !exec_busy && !key_busy && slot_busy == '0);
+  a_exec_key_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(exec_busy && key_busy));
+  a_key_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_busy |-> state_q == S_KEY);
+  // the key store holds a word until it is taken, but for a flush
+  a_ks_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ks_valid_i && !ks_ready_o && !flush_i |=> ks_valid_i && $stable(
+      ks_word_i
+  ));
 `endif
 
 endmodule

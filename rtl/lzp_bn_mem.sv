@@ -27,6 +27,10 @@ module lzp_bn_mem
   // scrub clears every tag and written bit
   input logic clear_i,
 
+  // clears the tag of one word
+  input logic     release_valid_i,
+  input bn_addr_t release_addr_i,
+
   // OR of the tags of words addr to addr + words - 1, in the same cycle
   input  bn_addr_t [NumSpans-1:0] span_addr_i,
   input  bn_len_t  [NumSpans-1:0] span_words_i,
@@ -100,6 +104,9 @@ module lzp_bn_mem
         end
         read_written_q[x] <= bank_valid[x] && !bank_write[x] && written_q[{x[0], bank_addr[x]}];
         read_secret_q[x]  <= bank_valid[x] && !bank_write[x] && secret_q[{x[0], bank_addr[x]}];
+      end
+      if (release_valid_i) begin
+        secret_q[release_addr_i] <= 1'b0;
       end
       if (clear_i) begin
         secret_q  <= '0;
@@ -206,6 +213,12 @@ module lzp_bn_mem
   end
 
   // a cleared word is public
+  // a released word is not written in the same cycle
+  a_release_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_i |-> !(bank_valid[release_addr_i[BnAddrWidth-1]] &&
+      bank_write[release_addr_i[BnAddrWidth-1]] &&
+      bank_addr[release_addr_i[BnAddrWidth-1]] == release_addr_i[BnBankAddrWidth-1:0]));
   a_clear_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> (secret_q == '0));
 

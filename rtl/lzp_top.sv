@@ -388,6 +388,9 @@ module lzp_top
   logic            bn_dma_valid;
   logic            bn_dma_ready;
   lzp_bn_dma_req_t bn_dma_req;
+  logic            bn_ks_ready;
+  logic            bn_kout_valid;
+  lzp_ks_word_t    bn_kout_word;
 
   // The programs never draw the blinding word during a transfer, so the two
   // writers of bnmem share its transfer port without arbitration.
@@ -423,7 +426,13 @@ module lzp_top
     .span_valid_i    (bn_span_valid),
     .span_i          (bn_span),
     .span_rsp_valid_o(bn_span_rsp_valid),
-    .span_secret_o   (bn_span_secret)
+    .span_secret_o   (bn_span_secret),
+    .ks_valid_i      (1'b0),
+    .ks_ready_o      (bn_ks_ready),
+    .ks_word_i       ('0),
+    .kout_valid_o    (bn_kout_valid),
+    .kout_ready_i    (1'b0),
+    .kout_word_o     (bn_kout_word)
   );
 
   lzp_gfpmul #(

@@ -68,6 +68,15 @@ module bn_tb_top
   output logic     span_rsp_valid_o,
   output logic     span_secret_o,
 
+  input  logic     ks_valid_i,
+  output logic     ks_ready_o,
+  input  bn_word_t ks_data_i,
+  input  logic     ks_last_i,
+  output logic     kout_valid_o,
+  input  logic     kout_ready_i,
+  output bn_word_t kout_data_o,
+  output logic     kout_last_o,
+
   output logic start_o,
 
   input  logic                           peek_bank_i,
@@ -81,6 +90,7 @@ module bn_tb_top
   lzp_lm_rsp_t     lm_rsp;
   lzp_bn_dma_req_t dma_req;
   lzp_bn_dma_rsp_t dma_rsp;
+  lzp_ks_word_t    kout_word;
 
   always_comb begin
     req                  = '0;
@@ -162,7 +172,16 @@ module bn_tb_top
     .span_valid_i    (span_valid_i),
     .span_i          ('{addr: span_addr_i, words: span_words_i}),
     .span_rsp_valid_o(span_rsp_valid_o),
-    .span_secret_o   (span_secret_o)
+    .span_secret_o   (span_secret_o),
+    .ks_valid_i      (ks_valid_i),
+    .ks_ready_o      (ks_ready_o),
+    .ks_word_i       ('{data: ks_data_i, last: ks_last_i}),
+    .kout_valid_o    (kout_valid_o),
+    .kout_ready_i    (kout_ready_i),
+    .kout_word_o     (kout_word)
   );
+
+  assign kout_data_o = kout_word.data;
+  assign kout_last_o = kout_word.last;
 
 endmodule
