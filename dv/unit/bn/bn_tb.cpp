@@ -3,6 +3,9 @@
 // =============================================================================
 
 #include <gmpxx.h>
+#include <openssl/bn.h>
+#include <openssl/core_names.h>
+#include <openssl/evp.h>
 
 #include <algorithm>
 #include <cstdarg>
@@ -29,7 +32,8 @@ namespace {
 
 enum Op {
   LCOPY = 0, LSET, LZERO, LRANGE, LCMP, LADD, LSUB, LCSUB, LDBL,
-  LCUR, LWSEL, LBIT, LMODLD, LMUL, LSQR, LMULW, LPMUL
+  LCUR, LWSEL, LBIT, LMODLD, LMUL, LSQR, LMULW, LPMUL, LKEY, LKOUT,
+  LGRP = 21, LREL
 };
 
 enum LmOp { LM_MUL = 0, LM_PLAIN, LM_CONTEXT, LM_MODULUS };
@@ -378,8 +382,16 @@ class MulModel {
 // =============================================================================
 
 struct Response {
-  int op;
-  int flags;
+  int      op;
+  int      flags;
+  uint64_t at;
+};
+
+// 256-bit word of a key stream
+struct KeyWord {
+  mpz_class data;
+  bool      last;
+  uint64_t  at;
 };
 
 class Bench {
@@ -403,6 +415,7 @@ class Bench {
 
   // one cycle with the models on both sides
   void step() {
+    drive_streams();
     mul_.drive(top_.get(), now_);
     top_->lm_ready_i = 0;
     top_->eval();
@@ -415,7 +428,7 @@ class Bench {
       mul_.accept(top_->lm_op_o, top_->lm_ctx_o, top_->lm_id_o, top_->lm_words_o,
                   top_->lm_chunk_o, top_->lm_secret_o, get(top_->lm_data_o), now_);
     }
-    if (top_->rsp_valid_o) responses_.push_back({top_->rsp_op_o, top_->rsp_flags_o});
+    if (top_->rsp_valid_o) responses_.push_back({top_->rsp_op_o, top_->rsp_flags_o, now_});
     if (top_->dma_rsp_valid_o) {
       dma_data_ = get(top_->dma_rsp_data_o);
       dma_secret_ = top_->dma_rsp_secret_o;
@@ -424,6 +437,7 @@ class Bench {
     req_fired_ = top_->req_valid_i && top_->req_ready_o;
     dma_fired_ = top_->dma_valid_i && top_->dma_ready_o;
     started_ = top_->start_o;
+    sample_streams();
     clock_.tick();
     now_++;
   }
@@ -434,6 +448,33 @@ class Bench {
 
   // the multiplier refuses every command while held
   void hold_multiplier(bool hold) { hold_ready_ = hold; }
+
+  // ---------------------------------------------------------------------------
+  // Key streams
+  // ---------------------------------------------------------------------------
+
+  // Words offered on the stream from the key store. A word once offered is
+  // held until it is taken. Between words the source rests for a cycle at the
+  // given percentage, and not at all while held.
+  void key_source(const std::vector<KeyWord>& words, int gap_percent) {
+    for (const KeyWord& w : words) ks_queue_.push_back(w);
+    ks_gap_percent_ = gap_percent;
+  }
+  void hold_source(bool hold) { ks_hold_ = hold; }
+  int source_left() const { return int(ks_queue_.size()); }
+  bool source_offering() const { return ks_offering_; }
+
+  // the key store drops its side of a stream on a flush
+  void drop_source() {
+    ks_queue_.clear();
+    ks_offering_ = false;
+  }
+
+  // The stream to the key store is refused in a cycle at the given percentage,
+  // and in every cycle while held.
+  void key_sink(int stall_percent) { kout_stall_percent_ = stall_percent; }
+  void hold_sink(bool hold) { kout_hold_ = hold; }
+  std::vector<KeyWord>& sunk() { return kout_words_; }
 
   // ---------------------------------------------------------------------------
   // Transfer port
@@ -570,6 +611,7 @@ class Bench {
     if (responses_.empty()) return -1;
     Response r = responses_.front();
     responses_.pop_front();
+    last_response_at_ = r.at;
     if (r.op != op) return -2;
     return r.flags;
   }
@@ -589,6 +631,7 @@ class Bench {
   }
 
   int responses_left() const { return int(responses_.size()); }
+  uint64_t last_response_at() const { return last_response_at_; }
   void drop_responses() { responses_.clear(); }
   bool started() const { return started_; }
   bool lm_fired() const { return lm_fired_; }
@@ -596,6 +639,29 @@ class Bench {
   uint64_t now() const { return now_; }
 
  private:
+  void drive_streams() {
+    if (!ks_offering_ && !ks_queue_.empty() && !ks_hold_) {
+      ks_offering_ = int(stream_rng_() % 100) >= ks_gap_percent_;
+    }
+    top_->ks_valid_i = ks_offering_;
+    if (ks_offering_) {
+      put(top_->ks_data_i, ks_queue_.front().data);
+      top_->ks_last_i = ks_queue_.front().last;
+    }
+    top_->kout_ready_i = !kout_hold_ && int(stream_rng_() % 100) >= kout_stall_percent_;
+  }
+
+  void sample_streams() {
+    top_->eval();
+    if (top_->ks_valid_i && top_->ks_ready_o) {
+      ks_queue_.pop_front();
+      ks_offering_ = false;
+    }
+    if (top_->kout_valid_o && top_->kout_ready_i) {
+      kout_words_.push_back({get(top_->kout_data_o), bool(top_->kout_last_o), now_});
+    }
+  }
+
   std::unique_ptr<Vbn_tb_top> top_;
   Clock<Vbn_tb_top>           clock_;
   MulModel                    mul_;
@@ -609,6 +675,15 @@ class Bench {
   bool                        started_ = false;
   bool                        hold_ready_ = false;
   int                         span_responses_ = 0;
+  uint64_t                    last_response_at_ = 0;
+  std::deque<KeyWord>         ks_queue_;
+  bool                        ks_offering_ = false;
+  bool                        ks_hold_ = false;
+  int                         ks_gap_percent_ = 0;
+  bool                        kout_hold_ = false;
+  int                         kout_stall_percent_ = 0;
+  std::vector<KeyWord>        kout_words_;
+  std::mt19937_64             stream_rng_{99};
 };
 
 }  // namespace
@@ -810,6 +885,50 @@ struct Stream {
     return count;
   }
 };
+
+// p of a named group from the linked OpenSSL, or 0 when it has none
+mpz_class openssl_prime(const char* name) {
+  mpz_class result = 0;
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new_from_name(nullptr, "DH", nullptr);
+  EVP_PKEY* params = nullptr;
+  BIGNUM* p = nullptr;
+  OSSL_PARAM group[] = {
+      OSSL_PARAM_construct_utf8_string(OSSL_PKEY_PARAM_GROUP_NAME, const_cast<char*>(name), 0),
+      OSSL_PARAM_construct_end()};
+  if (ctx && EVP_PKEY_paramgen_init(ctx) > 0 && EVP_PKEY_CTX_set_params(ctx, group) > 0
+      && EVP_PKEY_paramgen(ctx, &params) > 0
+      && EVP_PKEY_get_bn_param(params, OSSL_PKEY_PARAM_FFC_P, &p) > 0) {
+    char* hex = BN_bn2hex(p);
+    result = mpz_class(hex, 16);
+    OPENSSL_free(hex);
+  }
+  BN_free(p);
+  EVP_PKEY_free(params);
+  EVP_PKEY_CTX_free(ctx);
+  return result;
+}
+
+// group constant of selector 0 p, 1 p-1, 2 q, 3 q-1, cut to words
+mpz_class group_constant(const mpz_class& p, int select, int words) {
+  const mpz_class q = (p - 1) / 2;
+  const mpz_class values[] = {p, p - 1, q, q - 1};
+  return values[select] & ((mpz_class(1) << (256 * words)) - 1);
+}
+
+std::vector<KeyWord> key_words(std::mt19937_64& rng, int count, bool last = true) {
+  std::vector<KeyWord> words;
+  for (int i = 0; i < count; i++) words.push_back({random_bits(rng, 256), false, 0});
+  if (last && count > 0) words.back().last = true;
+  return words;
+}
+
+mpz_class words_value(const std::vector<KeyWord>& words, int count) {
+  mpz_class value = 0;
+  for (int i = std::min(count, int(words.size())) - 1; i >= 0; i--) {
+    value = (value << 256) | words[i].data;
+  }
+  return value;
+}
 
 const char* policy_name(Policy p) {
   switch (p) {
@@ -1507,6 +1626,240 @@ int main(int argc, char** argv) {
                         policy_name(policy), wrong, bench.mul().max_busy));
   }
   bench.mul().policy = Policy::kReal;
+
+  // ===========================================================================
+  // Key words, group constants and tag release
+  // ===========================================================================
+
+  // Marker words in the regions that the key cases use, so that a word
+  // written out of its span shows.
+  const mpz_class marker = random_bits(rng, 256 * 32);
+  auto mark = [&](int region, int words) { bench.write_value(region * kRegion, marker, words); };
+  auto marked = [&](int region, int first, int words) {
+    const int addr = region * kRegion + first;
+    const mpz_class expected = (marker >> (256 * first)) & ((mpz_class(1) << (256 * words)) - 1);
+    return bench.read_value(addr, words) == expected && check.tags_all(addr, words, false);
+  };
+
+  // group words against the primes of the linked OpenSSL
+  {
+    const struct {
+      const char* name;
+      int words;
+    } groups[] = {{"ffdhe2048", 8}, {"ffdhe3072", 12}, {"ffdhe4096", 16},
+                  {"modp_2048", 8}, {"modp_3072", 12}, {"modp_4096", 16}};
+    for (int g = 0; g < 6; g++) {
+      const mpz_class p = openssl_prime(groups[g].name);
+      const bool have = p != 0 && mpz_sizeinbase(p.get_mpz_t(), 2) == size_t(64 * 4 * groups[g].words);
+      tally.check(have, "OpenSSL gives p of %s", groups[g].name);
+      for (int select = 0; select < 4; select++) {
+        // lengths of the group, shorter, longer, and a span across the banks
+        const int n = groups[g].words;
+        const struct {
+          int region, words;
+        } spans[] = {{40, n}, {40, 3}, {40, std::min(31, n + 5)}, {30, n}};
+        for (const auto& span : spans) {
+          bench.write_value(span.region * kRegion, marker, span.words + 1, 0xffffffffu);
+          Insn in;
+          in.op = LGRP;
+          in.a = g;
+          in.b = select;
+          in.d = span.region;
+          in.words = span.words;
+          const int flags = bench.run(in);
+          const mpz_class got = bench.read_value(span.region * kRegion, span.words);
+          const bool ok = have && flags == 0 && got == group_constant(p, select, span.words)
+                       && check.tags_all(span.region * kRegion, span.words, false)
+                       && check.tags_all(span.region * kRegion + span.words, 1, true);
+          tally.check(ok, "LGRP %s selector %d, %d words at region %d: equal and untagged",
+                      groups[g].name, select, span.words, span.region);
+        }
+      }
+    }
+  }
+
+  // LKEY with streams longer, shorter and equal to its length, with gaps
+  for (int gap : {0, 40}) {
+    const struct {
+      const char* name;
+      int stream, words, region;
+    } cases[] = {{"equal", 16, 16, 40}, {"longer", 18, 16, 40}, {"much longer", 45, 9, 12},
+                 {"shorter", 13, 16, 40}, {"one word", 1, 1, 20}, {"one of twelve", 1, 12, 28},
+                 {"equal, across the banks", 12, 12, 30}, {"longest", 31, 31, 4}};
+    for (const auto& c : cases) {
+      mark(c.region, std::min(32, c.words + 1));
+      bench.wait_idle();
+      bench.drop_responses();
+      const std::vector<KeyWord> words = key_words(rng, c.stream);
+      bench.key_source(words, gap);
+      Insn in;
+      in.op = LKEY;
+      in.d = c.region;
+      in.words = c.words;
+      const int flags = bench.run(in);
+      const int addr = c.region * kRegion;
+      const bool ok = flags == 0 && bench.source_left() == 0
+                   && bench.read_value(addr, c.words) == words_value(words, c.words)
+                   && check.tags_all(addr, c.words, true)
+                   && (c.words == 31 || marked(c.region, c.words, 1));
+      tally.check(ok, "LKEY %s (%d stream words, %d written) at region %d, %s: written tagged",
+                  c.name, c.stream, c.words, c.region, gap ? "source with gaps" : "no gaps");
+    }
+  }
+
+  // LKOUT of tagged and public words with the key store refusing words
+  for (int stall : {0, 50, 90}) {
+    for (int words : {1, 8, 16, 18, 31}) {
+      const int region = words == 31 ? 2 : 28;
+      const mpz_class value = random_bits(rng, 256 * words);
+      bench.write_value(region * kRegion, value, words, uint32_t(rng()));
+      bench.wait_idle();
+      bench.drop_responses();
+      bench.sunk().clear();
+      bench.key_sink(stall);
+      Insn in;
+      in.op = LKOUT;
+      in.a = region;
+      in.words = words;
+      const int flags = bench.run(in);
+      const std::vector<KeyWord>& out = bench.sunk();
+      bool lasts = !out.empty() && out.back().last;
+      for (size_t i = 0; i + 1 < out.size(); i++) lasts = lasts && !out[i].last;
+      const bool ok = flags == 0 && int(out.size()) == words && words_value(out, words) == value
+                   && lasts && bench.last_response_at() > out.back().at;
+      tally.check(ok, "LKOUT of %d words from region %d, sink refusing %d%%: %zu words sent", words,
+                  region, stall, out.size());
+    }
+  }
+  bench.key_sink(0);
+
+  // LREL clears the tags of its span only and keeps the words
+  for (const auto& span : {std::pair<int, int>{40, 16}, {30, 12}, {10, 1}, {2, 31}}) {
+    const int addr = span.first * kRegion;
+    const mpz_class value = random_bits(rng, 256 * 32);
+    bench.write_value(addr, value, std::min(32, span.second + 1), 0xffffffffu);
+    Insn in;
+    in.op = LREL;
+    in.d = span.first;
+    in.words = span.second;
+    const bool ok = bench.run(in) == 0
+                 && bench.read_value(addr, span.second)
+                        == (value & ((mpz_class(1) << (256 * span.second)) - 1))
+                 && check.tags_all(addr, span.second, false)
+                 && (span.second == 31 || check.tags_all(addr + span.second, 1, true));
+    tally.check(ok, "LREL of %d words at region %d: tags clear, words kept", span.second,
+                span.first);
+  }
+
+  // The tags of a key follow it through a copy until LREL.
+  {
+    const std::vector<KeyWord> words = key_words(rng, 4);
+    bench.key_source(words, 0);
+    Insn key{LKEY, 0, 0, 0, 44, 4};
+    Insn copy{LCOPY, 0, 44, 0, 46, 4};
+    Insn rel{LREL, 0, 0, 0, 46, 4};
+    bool ok = bench.run(key) == 0 && bench.run(copy) == 0 && check.tags_all(46 * kRegion, 4, true);
+    ok = ok && bench.run(rel) == 0 && check.tags_all(46 * kRegion, 4, false)
+      && check.tags_all(44 * kRegion, 4, true)
+      && bench.read_value(46 * kRegion, 4) == words_value(words, 4);
+    tally.check(ok, "LKEY tags, LCOPY keeps them, LREL clears only its span");
+  }
+
+  // Key words beside a product in flight, which takes both banks for its
+  // fetches and result.
+  {
+    const int s = 16;
+    const int n = 4;
+    const mpz_class m = odd_modulus(rng, s);
+    bool ok = load_context(bench, 0, 0, m, s);
+    const mpz_class a = random_bits(rng, 64 * s) % m;
+    const mpz_class b = random_bits(rng, 64 * s) % m;
+    bench.write_value(2 * kRegion, a, n);
+    bench.write_value(34 * kRegion, b, n);
+    const std::vector<KeyWord> words = key_words(rng, 16);
+    bench.key_source(words, 0);
+    ok = ok && bench.issue({LMUL, 0, 2, 34, 36, n, s}) && bench.issue({LKEY, 0, 0, 0, 40, 16})
+      && bench.issue({LGRP, 0, 5, 2, 8, 16});
+    ok = ok && bench.wait_idle() && bench.response(LMUL) == 0 && bench.response(LKEY) == 0
+      && bench.response(LGRP) == 0;
+    ok = ok && bench.read_value(36 * kRegion, n) == montgomery(a, b, m, s)
+      && bench.read_value(40 * kRegion, 16) == words_value(words, 16)
+      && bench.read_value(8 * kRegion, 16) == group_constant(openssl_prime("modp_4096"), 2, 16);
+    tally.check(ok, "LKEY and LGRP beside a product in flight: all three correct");
+  }
+
+  // A flush drops a key stream in progress: neither side moves a word while
+  // it is high, nothing answers, and the unit runs on.
+  for (int held : {1, 6}) {
+    // LKEY whose source stops after five words
+    mark(40, 16);
+    bench.wait_idle();
+    bench.drop_responses();
+    std::vector<KeyWord> words = key_words(rng, 16);
+    bench.key_source(std::vector<KeyWord>(words.begin(), words.begin() + 5), 0);
+    bool ok = bench.issue({LKEY, 0, 0, 0, 40, 16});
+    bench.steps(30);
+    ok = ok && bench.source_left() == 0 && bench.responses_left() == 0;
+    bench.key_source({words[5]}, 0);
+    bench.top()->flush_i = 1;
+    bench.top()->eval();
+    ok = ok && !bench.top()->ks_ready_o;
+    bench.step();
+    bench.drop_source();
+    bench.steps(held - 1);
+    bench.top()->flush_i = 0;
+    ok = ok && bench.wait_idle() && bench.responses_left() == 0;
+    ok = ok && bench.read_value(40 * kRegion, 5) == words_value(words, 5) && marked(40, 5, 11);
+    // the next key is taken whole
+    words = key_words(rng, 16);
+    bench.key_source(words, 20);
+    ok = ok && bench.run({LKEY, 0, 0, 0, 40, 16}) == 0
+      && bench.read_value(40 * kRegion, 16) == words_value(words, 16);
+    tally.check(ok, "flush of LKEY after 5 of 16 words, %s: dropped, the next LKEY whole",
+                held == 1 ? "one cycle" : "held");
+
+    // LKOUT whose sink stops after three words
+    const mpz_class value = random_bits(rng, 256 * 12);
+    bench.write_value(20 * kRegion, value, 12);
+    bench.wait_idle();
+    bench.drop_responses();
+    bench.sunk().clear();
+    ok = bench.issue({LKOUT, 0, 20, 0, 0, 12});
+    for (int i = 0; i < 200 && bench.sunk().size() < 3; i++) bench.step();
+    bench.hold_sink(true);
+    bench.steps(20);
+    bench.top()->eval();
+    ok = ok && bench.sunk().size() == 3 && bench.top()->kout_valid_o;
+    bench.top()->flush_i = 1;
+    bench.top()->eval();
+    ok = ok && !bench.top()->kout_valid_o;
+    bench.hold_sink(false);
+    bench.steps(held);
+    bench.top()->flush_i = 0;
+    ok = ok && bench.wait_idle() && bench.responses_left() == 0 && bench.sunk().size() == 3;
+    bench.sunk().clear();
+    ok = ok && bench.run({LKOUT, 0, 20, 0, 0, 12}) == 0 && bench.sunk().size() == 12
+      && words_value(bench.sunk(), 12) == value;
+    tally.check(ok, "flush of LKOUT after 3 of 12 words, %s: dropped, the next LKOUT whole",
+                held == 1 ? "one cycle" : "held");
+  }
+
+  // LGRP and LREL in progress finish under a flush, as the streams of
+  // lzp_bn_exec do.
+  {
+    bench.wait_idle();
+    bench.drop_responses();
+    const mpz_class p = openssl_prime("ffdhe3072");
+    bool ok = bench.issue({LGRP, 0, 1, 1, 40, 12});
+    bench.step();
+    ok = ok && bench.started();
+    bench.top()->flush_i = 1;
+    bench.steps(4);
+    bench.top()->flush_i = 0;
+    ok = ok && bench.wait_idle() && bench.response(LGRP) == 0
+      && bench.read_value(40 * kRegion, 12) == group_constant(p, 1, 12);
+    tally.check(ok, "flush after the start of LGRP: finishes");
+  }
 
   tally.check(bench.mul().b_mismatches == 0, "every chunk of B fed alike in every row (%d differ)",
               bench.mul().b_mismatches);

@@ -13,5 +13,5 @@ UNIT_TESTS += test-bn
 test-bn:
 	rm -rf $(BN_BUILD)
 	$(SIM) $(SIM_FLAGS) --top-module bn_tb_top -Mdir $(BN_BUILD) -CFLAGS "-I$(CURDIR)/dv/common" \
-	  $(BN_RTL) dv/unit/bn/bn_tb.cpp -o bn_tb -LDFLAGS "-lgmp"
+	  $(BN_RTL) dv/unit/bn/bn_tb.cpp -o bn_tb -LDFLAGS "-lgmp -lcrypto"
 	$(BN_BUILD)/bn_tb +verilator+rand+reset+2 +verilator+seed+17
