@@ -64,8 +64,8 @@ release-checks: LONG_INT_PAIRS = 0
 release-checks: $(UNIT_TESTS) test-top test-top-long test-top-long-int-full test-const-full test-const-long-int mutants
 
 # Verilator and slang on both shipped builds (simulation models and macros),
-# and the formatter, which must leave every RTL file as it is
-lint:
+# the formatter, which must leave every RTL file as it is, and the group table
+lint: groups-check
 	$(VERILATOR_LINT) --top-module lzp_top lint/waivers.vlt $(RTL_FILES)
 	$(VERILATOR_LINT) --top-module lzp_top -DSYNTHESIS lint/waivers.vlt $(MACROS) $(RTL_FILES)
 	$(SLANG) --top lzp_top $(RTL_FILES)
