@@ -933,8 +933,11 @@ Key Words in lzp_bn
 
 ``lzp_bn_key`` executes the four key operations of ``lzp_bn`` that are built,
 BN_LGRP, BN_LKEY, BN_LKOUT and BN_LREL. They leave the queue in order like
-every other long instruction, wait on the same hazard check, and answer once
-with zero flags. The fields of the request are used as the table below
+every other long instruction and answer once with zero flags. The hazard
+check of a key operation takes its own span of n words from d (from a for
+BN_LKOUT) in place of three regions from each of a, b and d. A product's
+destination in the span blocks every key operation, and a product's
+operands block all of them but BN_LKOUT, which only reads. The fields of the request are used as the table below
 gives. n is the ``words`` field, 1 to 31 words of 256 bits.
 
 ===========  ====================================  ==================================  ===========
@@ -999,20 +1002,13 @@ needs the ``openssl`` binary but no network.
 
 Synthesis of ``lzp_bn_key`` with its table gives 8,466 cells, 1,586 of them
 flops, and meets the 2,604 ps clock with 203 ps to spare by the layout
-estimate. ``lzp_bn`` with it meets the clock with 28 ps to spare, where the
-tree without the key operations had 22 ps, and its worst path stays in
-``lzp_bn_exec``. Both figures are from synthesis alone, not from the router.
+estimate. ``lzp_bn`` with it gives 50,498 cells against 40,375 without the key
+operations, and meets the clock with 45 ps to spare, where the tree without
+them had 22 ps. Its worst path stays in ``lzp_bn_exec``. These figures are
+from synthesis alone, not from the router.
 
-The following limits are known on this tree:
-
-1. The hazard check covers three regions (24 words) from each of a, b and d,
-   while a key operation may span up to 31 words. A product writing the
-   words beyond the 24th is not seen.
-2. The hazard check reads the group and selector of BN_LGRP as regions 0 to
-   5, so BN_LGRP can wait for a product that writes there, although it reads
-   nothing from bnmem.
-3. A span stream longer than 31 words can only be taken in part, because
-   ``words`` has five bits.
+A span stream longer than 31 words can only be taken in part by one
+BN_LKEY, because ``words`` has five bits.
 
 Long-Integer Budgets
 --------------------

@@ -453,14 +453,20 @@ module lzp_bn
   // Key words, group constants and tag release
   // ===========================================================================
 
-  logic                            key_start;
-  logic                            key_busy;
-  logic                            key_done;
-  logic [1:0]                      key_acc_valid;
-  logic [1:0]                      key_acc_write;
-  logic [1:0][BnBankAddrWidth-1:0] key_acc_addr;
-  logic [1:0]                      key_acc_secret;
-  logic [1:0][    BnWordWidth-1:0] key_acc_data;
+  logic                                key_start;
+  logic                                key_busy;
+  logic                                key_done;
+  logic     [1:0]                      key_acc_valid;
+  logic     [1:0]                      key_acc_write;
+  logic     [1:0][BnBankAddrWidth-1:0] key_acc_addr;
+  logic     [1:0]                      key_acc_secret;
+  logic     [1:0][    BnWordWidth-1:0] key_acc_data;
+
+  logic                                key_op;
+  bn_addr_t                            key_base;
+
+  assign key_op   = head.op inside {BN_LGRP, BN_LKEY, BN_LKOUT, BN_LREL};
+  assign key_base = (head.op == BN_LKOUT) ? head_a : head_d;
 
   lzp_bn_key #(
     .Cfg   (Cfg),
@@ -470,7 +476,7 @@ module lzp_bn
     .rst_ni         (rst_ni),
     .start_i        (key_start),
     .op_i           (head.op),
-    .base_i         ((head.op == BN_LKOUT) ? head_a : head_d),
+    .base_i         (key_base),
     .words_i        (head.words),
     .group_i        (head.a[2:0]),
     .select_i       (head.b[1:0]),
@@ -518,7 +524,19 @@ module lzp_bn
     hazard = 1'b0;
     for (int k = 0; k < NumSlots; k++) begin
       if (slot_busy[k]) begin
-        if (spans_meet(
+        // A key operation checks its own span of n words only. BN_LKOUT reads
+        // its span, so only a product's destination blocks it.
+        if (key_op) begin
+          if (spans_meet(
+                  key_base, SpanWidth'(head.words), slot_d[k], SpanWidth'(slot_d_words[k])
+              ) || (head.op != BN_LKOUT && (spans_meet(
+                  key_base, SpanWidth'(head.words), slot_a[k], SpanWidth'(slot_a_words[k])
+              ) || spans_meet(
+                  key_base, SpanWidth'(head.words), slot_b[k], SpanWidth'(slot_b_words[k])
+              )))) begin
+            hazard = 1'b1;
+          end
+        end else if (spans_meet(
                 head_a, SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])
             ) || spans_meet(
                 head_b, SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])

@@ -1788,6 +1788,43 @@ int main(int argc, char** argv) {
     tally.check(ok, "LKEY and LGRP beside a product in flight: all three correct");
   }
 
+  // A key operation waits for a product whose result meets its span beyond
+  // the three regions that the other operations check, and never for its
+  // group and selector fields.
+  {
+    const int s = 16;
+    const int n = 4;
+    const mpz_class m = odd_modulus(rng, s);
+    bool ok = load_context(bench, 0, 0, m, s);
+    const mpz_class a = random_bits(rng, 64 * s) % m;
+    const mpz_class b = random_bits(rng, 64 * s) % m;
+    bench.write_value(12 * kRegion, a, n);
+    bench.write_value(14 * kRegion, b, n);
+    bench.wait_idle();
+    bench.drop_responses();
+    bench.hold_multiplier(true);
+    const std::vector<KeyWord> words = key_words(rng, 31);
+    bench.key_source(words, 0);
+    ok = ok && bench.issue({LMUL, 0, 12, 14, 43, n, s}) && bench.issue({LKEY, 0, 0, 0, 40, 31});
+    bench.steps(100);
+    ok = ok && bench.source_left() == 31 && bench.response(LMUL) == 0 && bench.responses_left() == 0;
+    bench.hold_multiplier(false);
+    ok = ok && bench.wait_idle() && bench.response(LKEY) == 0
+      && bench.read_value(40 * kRegion, 31) == words_value(words, 31);
+    tally.check(ok, "LKEY of 31 words waits for a product writing its words 24 to 27");
+
+    bench.hold_multiplier(true);
+    ok = bench.issue({LMUL, 0, 12, 14, 2, n, s}) && bench.issue({LGRP, 0, 2, 3, 40, 16});
+    for (int i = 0; i < 200 && bench.responses_left() < 2; i++) bench.step();
+    bench.top()->eval();
+    ok = ok && bench.response(LMUL) == 0 && bench.response(LGRP) == 0 && bench.top()->lm_valid_o;
+    bench.hold_multiplier(false);
+    ok = ok && bench.wait_idle()
+      && bench.read_value(2 * kRegion, n) == montgomery(a, b, m, s)
+      && bench.read_value(40 * kRegion, 16) == group_constant(openssl_prime("ffdhe4096"), 3, 16);
+    tally.check(ok, "LGRP of group 2 runs beside a held product writing region 2");
+  }
+
   // A flush drops a key stream in progress: neither side moves a word while
   // it is high, nothing answers, and the unit runs on.
   for (int held : {1, 6}) {
