@@ -5,9 +5,9 @@
 module lzp_bn_key
   import lzp_pkg::*;
 #(
-  parameter lzp_cfg_t Cfg        = LzpCfg,
-  parameter type      word_t     = lzp_ks_word_t,
-  parameter int       GroupWidth = 3
+  parameter lzp_cfg_t    Cfg        = LzpCfg,
+  parameter type         word_t     = lzp_ks_word_t,
+  parameter int unsigned GroupWidth = 3
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -77,7 +77,7 @@ module lzp_bn_key
   logic                        read_bank_q;
   logic                        arrived_q;
   logic                        pushed_q;
-  bn_word_t                    prev_q;
+  bn_word_t                    previous_q;
   logic                        finish;
 
   assign finish = active_q && sink_q == words_q && (op_q != BN_LKEY || stream_done_q);
@@ -125,9 +125,9 @@ module lzp_bn_key
   always_comb begin
     rom_read = active_q && op_q == BN_LGRP && source_q <= words_q && buffer_credit;
     if (select_q inside {SelectQ, SelectQMinus}) begin
-      group_word = {rom_word[0], prev_q[BnWordWidth-1:1]};
+      group_word = {rom_word[0], previous_q[BnWordWidth-1:1]};
     end else begin
-      group_word = prev_q;
+      group_word = previous_q;
     end
     if (select_q inside {SelectPMinus, SelectQMinus} && !pushed_q) begin
       group_word[0] = 1'b0;
@@ -266,8 +266,8 @@ module lzp_bn_key
         stream_done_q <= 1'b1;
       end
       if (read_q && op_q == BN_LGRP) begin
-        arrived_q <= 1'b1;
-        prev_q    <= rom_word;
+        arrived_q  <= 1'b1;
+        previous_q <= rom_word;
       end
 
       // buffer

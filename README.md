@@ -197,7 +197,9 @@ The make targets are listed in the table below.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, and the formatter's check of every RTL file against `lint/verible.flags` |
+| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds, the formatter's check of every RTL file against `lint/verible.flags`, and `make groups-check` |
+| `make groups` | `rtl/lzp_bn_groups.sv`, the FFDH group table, written by `sw/gen_groups.py` from the primes of the installed OpenSSL |
+| `make groups-check` | the generator's table in the build folder, which must equal the committed `rtl/lzp_bn_groups.sv` (needs the `openssl` binary, no network) |
 | `make test` | every unit test (the sequencer's P-384 and P-521 cases in a test of their own, `test-seq-long`) and the top-level tests under the simulator (`SIMULATOR=verilator` for Verilator): `test-top` (default cases), `test-top-long` (the P-521 SIGN target, the 200-job sect163k1 case, the wrap of the ring indices, the long corner, fault, stress and cycle-figure cases, and the lowest-latency searches for 8 reads), `test-coz-ladder` (the model check of the co-Z hand-over), `test-const` (equal cycle counts, Lanzhou-PKA Top Testbench, section Equal Cycle Counts: sect163k1 at 200 jobs and every other pair at 2) and `test-top-long-int` (the long-integer cases but the six largest, and the two MODEXP equal-count pairs at 2 jobs, Lanzhou-PKA Top Testbench, section Long-Integer Cases) |
 | `make test-top-long-ci` | the cases of `make test-top-long` but those of `TOP_LONG_CI_OUT` (in CI) |
 | `make test-top-long-int-ci` | the long-integer cases that `make coverage` leaves out but the longest, and the two MODEXP pairs at 2 jobs (in CI) |
