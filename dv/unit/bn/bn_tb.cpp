@@ -1788,6 +1788,114 @@ int main(int argc, char** argv) {
     tally.check(ok, "LKEY and LGRP beside a product in flight: all three correct");
   }
 
+  // Random key operations and copies issued back to back, against a shadow of
+  // every word and tag of bnmem, with gaps on both key streams.
+  {
+    const char* names[] = {"ffdhe2048", "ffdhe3072", "ffdhe4096", "modp_2048", "modp_3072",
+                           "modp_4096"};
+    mpz_class primes[6];
+    for (int g = 0; g < 6; g++) primes[g] = openssl_prime(names[g]);
+    std::vector<mpz_class> value(512);
+    std::vector<bool> tag(512);
+    for (int w = 0; w < 512; w++) {
+      value[w] = random_bits(rng, 256);
+      tag[w] = rng() & 1;
+      bench.write_word(w, value[w], tag[w]);
+    }
+    bench.wait_idle();
+    bench.drop_responses();
+    bench.sunk().clear();
+    bench.key_sink(30);
+    std::vector<mpz_class> expected_out;
+    std::vector<int> ops;
+    bool ok = true;
+    for (int i = 0; i < 120 && ok; i++) {
+      const int pick = int(rng() % 5);
+      const int n = 1 + int(rng() % 31);
+      const int region = int(rng() % ((512 - n) / kRegion + 1));
+      const int base = region * kRegion;
+      Insn in;
+      in.words = n;
+      in.d = region;
+      switch (pick) {
+        case 0: {
+          const int g = int(rng() % 6), select = int(rng() % 4);
+          in.op = LGRP;
+          in.a = g;
+          in.b = select;
+          const mpz_class c = group_constant(primes[g], select, n);
+          for (int j = 0; j < n; j++) {
+            value[base + j] = word_of(c, j);
+            tag[base + j] = false;
+          }
+          break;
+        }
+        case 1: {
+          const int length = 1 + int(rng() % 40);
+          const std::vector<KeyWord> words = key_words(rng, length);
+          bench.key_source(words, 30);
+          in.op = LKEY;
+          for (int j = 0; j < n; j++) {
+            value[base + j] = j < length ? words[j].data : mpz_class(0);
+            tag[base + j] = true;
+          }
+          break;
+        }
+        case 2:
+          in.op = LKOUT;
+          in.a = region;
+          in.d = 20;
+          for (int j = 0; j < n; j++) expected_out.push_back(value[base + j]);
+          break;
+        case 3:
+          in.op = LREL;
+          for (int j = 0; j < n; j++) tag[base + j] = false;
+          break;
+        default: {
+          // a copy to a span that does not meet its source
+          const int to = int(rng() % ((512 - n) / kRegion + 1));
+          if (std::abs(to - region) * kRegion < n) {
+            in.op = LREL;
+            for (int j = 0; j < n; j++) tag[base + j] = false;
+            break;
+          }
+          in.op = LCOPY;
+          in.a = region;
+          in.d = to;
+          bool secret = false;
+          for (int j = 0; j < n; j++) secret = secret || tag[base + j];
+          for (int j = 0; j < n; j++) {
+            value[to * kRegion + j] = value[base + j];
+            tag[to * kRegion + j] = secret;
+          }
+          break;
+        }
+      }
+      ops.push_back(in.op);
+      ok = bench.issue(in);
+    }
+    ok = ok && bench.wait_idle();
+    for (int op : ops) ok = ok && bench.response(op) == 0;
+    int wrong_words = 0, wrong_tags = 0;
+    for (int w = 0; w < 512; w++) {
+      mpz_class got;
+      bool secret = false;
+      bench.read_word(w, got, secret);
+      wrong_words += got != value[w];
+      wrong_tags += secret != tag[w];
+    }
+    const std::vector<KeyWord>& out = bench.sunk();
+    int wrong_out = int(out.size()) != int(expected_out.size());
+    for (size_t j = 0; j < std::min(out.size(), expected_out.size()); j++) {
+      wrong_out += out[j].data != expected_out[j];
+    }
+    tally.check(ok && wrong_words == 0 && wrong_tags == 0 && wrong_out == 0
+                && bench.source_left() == 0,
+                "120 random key operations and copies: %d words, %d tags and %d sent words wrong",
+                wrong_words, wrong_tags, wrong_out);
+    bench.key_sink(0);
+  }
+
   // A key operation waits for a product whose result meets its span beyond
   // the three regions that the other operations check, and never for its
   // group and selector fields.
