@@ -149,7 +149,10 @@ def main():
     parser = argparse.ArgumentParser(description="Writes the FFDH group table.")
     parser.add_argument("--out", required=True, help="SystemVerilog file to write")
     args = parser.parse_args()
-    primes = {index: checked_prime(name, bits) for index, name, bits in GROUPS}
+    try:
+        primes = {index: checked_prime(name, bits) for index, name, bits in GROUPS}
+    except (OSError, subprocess.CalledProcessError) as error:
+        sys.exit(f"gen_groups: openssl did not run: {error}")
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(table_text(primes))
 
