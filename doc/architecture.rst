@@ -934,11 +934,12 @@ Key Words in lzp_bn
 ``lzp_bn_key`` executes the four key operations of ``lzp_bn`` that are built,
 BN_LGRP, BN_LKEY, BN_LKOUT and BN_LREL. They leave the queue in order like
 every other long instruction and answer once with zero flags. The hazard
-check of a key operation takes its own span of n words from d (from a for
-BN_LKOUT) in place of three regions from each of a, b and d. A product's
-destination in the span blocks every key operation, and a product's
-operands block all of them but BN_LKOUT, which only reads. The fields of the request are used as the table below
-gives. n is the ``words`` field, 1 to 31 words of 256 bits.
+check (``lzp_bn_hazard``) takes the span of n words of a key operation, from
+d or from a for BN_LKOUT, in place of three regions from each of a, b and d.
+A product's destination in the span blocks every key operation, and a
+product's operands block all of them but BN_LKOUT, which only reads. The
+fields of the request are used as the table below gives. n is the
+``words`` field, 1 to 31 words of 256 bits.
 
 ===========  ====================================  ==================================  ===========
 Operation    Fields                                Function                            Tags

@@ -33,6 +33,7 @@ rtl/lzp_keystore.sv
 rtl/lzp_curvetab.sv
 rtl/lzp_bn_groups.sv
 rtl/lzp_bn_key.sv
+rtl/lzp_bn_hazard.sv
 rtl/lzp_bn_mem.sv
 rtl/lzp_bn_exec.sv
 rtl/lzp_bn_feed.sv

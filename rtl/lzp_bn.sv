@@ -75,12 +75,9 @@ module lzp_bn
   localparam int unsigned BankWords = Cfg.BnWords / 2;
   localparam int unsigned ScrubWidth = $clog2(BankWords) + 1;
   localparam int unsigned InvertWidth = $clog2(WordWidth) + 1;
-  localparam int unsigned SpanWidth = BnAddrWidth + 1;
   localparam int unsigned TableStride = 2 * Cfg.BnRegionWords;
   localparam int unsigned WindowWidth = 4;
   localparam int unsigned WordBits = 8;
-  localparam int unsigned ExpWords = 3 * Cfg.BnRegionWords;
-  localparam int unsigned TableWords = 32 * Cfg.BnRegionWords;
 
   // bnmem ports, the lower wins
   localparam int unsigned PortScrub = 0;
@@ -113,11 +110,6 @@ module lzp_bn
 
   function automatic bn_addr_t region_addr(bn_region_t region);
     return BnAddrWidth'(region) << RegionShift;
-  endfunction
-
-  function automatic logic spans_meet(bn_addr_t x, logic [SpanWidth-1:0] x_words, bn_addr_t y,
-                                      logic [SpanWidth-1:0] y_words);
-    return (SpanWidth'(x) < SpanWidth'(y) + y_words) && (SpanWidth'(y) < SpanWidth'(x) + x_words);
   endfunction
 
   // ===========================================================================
@@ -461,11 +453,8 @@ module lzp_bn
   logic     [1:0][BnBankAddrWidth-1:0] key_acc_addr;
   logic     [1:0]                      key_acc_secret;
   logic     [1:0][    BnWordWidth-1:0] key_acc_data;
-
-  logic                                key_op;
   bn_addr_t                            key_base;
 
-  assign key_op   = head.op inside {BN_LGRP, BN_LKEY, BN_LKOUT, BN_LREL};
   assign key_base = (head.op == BN_LKOUT) ? head_a : head_d;
 
   lzp_bn_key #(
@@ -516,54 +505,28 @@ module lzp_bn
   // Dependences on products in flight
   // ===========================================================================
 
-  // The head waits while it would read a product's destination or overwrite
-  // a product's operand.
   logic hazard;
 
-  always_comb begin
-    hazard = 1'b0;
-    for (int k = 0; k < NumSlots; k++) begin
-      if (slot_busy[k]) begin
-        // A key operation checks its own span of n words only. BN_LKOUT reads
-        // its span, so only a product's destination blocks it.
-        if (key_op) begin
-          if (spans_meet(
-                  key_base, SpanWidth'(head.words), slot_d[k], SpanWidth'(slot_d_words[k])
-              ) || (head.op != BN_LKOUT && (spans_meet(
-                  key_base, SpanWidth'(head.words), slot_a[k], SpanWidth'(slot_a_words[k])
-              ) || spans_meet(
-                  key_base, SpanWidth'(head.words), slot_b[k], SpanWidth'(slot_b_words[k])
-              )))) begin
-            hazard = 1'b1;
-          end
-        end else if (spans_meet(
-                head_a, SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])
-            ) || spans_meet(
-                head_b, SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])
-            ) || spans_meet(
-                head_d, SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])
-            ) || spans_meet(
-                head_d, SpanWidth'(ExpWords), slot_a[k], SpanWidth'(slot_a_words[k])
-            ) || spans_meet(
-                head_d, SpanWidth'(ExpWords), slot_b[k], SpanWidth'(slot_b_words[k])
-            )) begin
-          hazard = 1'b1;
-        end
-        if (head.op inside {BN_LWSEL, BN_LMULW, BN_LBIT} && (spans_meet(
-                region_addr(area), SpanWidth'(ExpWords), slot_d[k], SpanWidth'(slot_d_words[k])
-            ) || spans_meet(
-                region_addr(
-                    cursor_table_q[head.ctx]
-                ),
-                SpanWidth'(TableWords),
-                slot_d[k],
-                SpanWidth'(slot_d_words[k])
-            ))) begin
-          hazard = 1'b1;
-        end
-      end
-    end
-  end
+  lzp_bn_hazard #(
+    .Cfg     (Cfg),
+    .NumSlots(NumSlots)
+  ) u_hazard (
+    .op_i          (head.op),
+    .a_i           (head_a),
+    .b_i           (head_b),
+    .d_i           (head_d),
+    .words_i       (head.words),
+    .area_i        (region_addr(area)),
+    .table_i       (region_addr(cursor_table_q[head.ctx])),
+    .slot_busy_i   (slot_busy),
+    .slot_a_i      (slot_a),
+    .slot_b_i      (slot_b),
+    .slot_d_i      (slot_d),
+    .slot_a_words_i(slot_a_words),
+    .slot_b_words_i(slot_b_words),
+    .slot_d_words_i(slot_d_words),
+    .hazard_o      (hazard)
+  );
 
   // ===========================================================================
   // Tag lookups

@@ -4,7 +4,7 @@
 
 BN_BUILD := $(BUILD)/bn
 BN_RTL   := rtl/lzp_pkg.sv rtl/lzp_ram_tiles.sv rtl/lzp_ram_1rw.sv rtl/lzp_bn_groups.sv \
-            rtl/lzp_bn_key.sv rtl/lzp_bn_mem.sv \
+            rtl/lzp_bn_key.sv rtl/lzp_bn_hazard.sv rtl/lzp_bn_mem.sv \
             rtl/lzp_bn_exec.sv rtl/lzp_bn_feed.sv rtl/lzp_bn.sv dv/unit/bn/bn_tb_top.sv
 
 .PHONY: test-bn
