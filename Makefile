@@ -64,14 +64,30 @@ release-checks: LONG_INT_PAIRS = 0
 release-checks: $(UNIT_TESTS) test-top test-top-long test-top-long-int-full test-const-full test-const-long-int mutants
 
 # Verilator and slang on both shipped builds (simulation models and macros),
-# and the formatter, which must leave every RTL file as it is
-lint:
+# the formatter, which must leave every RTL file as it is, and the group table
+lint: groups-check
 	$(VERILATOR_LINT) --top-module lzp_top lint/waivers.vlt $(RTL_FILES)
 	$(VERILATOR_LINT) --top-module lzp_top -DSYNTHESIS lint/waivers.vlt $(MACROS) $(RTL_FILES)
 	$(SLANG) --top lzp_top $(RTL_FILES)
 	$(SLANG) --top lzp_top -DSYNTHESIS $(MACROS) $(RTL_FILES)
 	$(VERIBLE_FORMAT) --flagfile=lint/verible.flags --verify --inplace $(RTL_FILES)
 	@echo "lint: passed"
+
+# named-group table of lzp_bn, from the installed OpenSSL's primes
+GROUPS_GEN := sw/gen_groups.py
+GROUPS_SV  := rtl/lzp_bn_groups.sv
+
+groups:
+	python3 $(GROUPS_GEN) --out $(GROUPS_SV)
+
+# The generator's output in the build folder must equal the committed table.
+groups-check:
+	@mkdir -p $(BUILD)/groups
+	python3 $(GROUPS_GEN) --out $(BUILD)/groups/lzp_bn_groups.sv
+	diff -u $(GROUPS_SV) $(BUILD)/groups/lzp_bn_groups.sv
+	@echo "groups-check: passed"
+
+.PHONY: groups groups-check
 
 # quick build check, used before a mutant's test
 lint-verilator:
