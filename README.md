@@ -85,6 +85,11 @@ Every line below is exercised by `make test` on the design as it stands.
 - 64 key slots with owner ring and slot states, a write-only key window, the
   secure key load port, zeroization on command, ring reset and fault, and a
   scrub after reset.
+- Typed key slots: a kind, a binding and a span length beside every slot,
+  written with the key by KEY_CMD, the first beat of the secure port and
+  KEYGEN, and cleared with it. An elliptic-curve scalar is bound to its
+  curve entry, so a job on another entry ends with KEY_ERROR, and a
+  CURVE_LOAD of an entry that a valid key is bound to ends with CURVE_ERROR.
 - Curve table of 16 entries. CURVE_LOAD of binary, prime Weierstrass and
   Montgomery curves computes and checks R^2 mod p and n, -p^-1 and -n^-1
   mod 2^64, sqrt(b), the fold count, the draw candidate counts and the ladder
@@ -125,10 +130,15 @@ Every line below is exercised by `make test` on the design as it stands.
   products of up to 32 words, a 4,096-bit modulus buffer of two contexts,
   two products interleaved on the one partial-product array). `lzp_dma`
   moves operands of up to 512 bytes between memory and bnmem in bursts of up
-  to 33 beats. Transfers with a length and offset set by the sequencer,
-  tagged key loads and tagged multi-word draws (RN_LBITS) are built and
-  unit-tested (`make test-dma`, `make test-rand`) but not yet used by any
-  program.
+  to 33 beats.
+- Built and unit-tested for the key programs, but not yet used by any
+  program: DMA transfers with a length and offset set by the sequencer and
+  tagged key loads (`make test-dma`), tagged multi-word draws (RN_LBITS,
+  `make test-rand`), span checks and span reads and writes of the key store
+  (KS_SPAN, KS_SPANW, `make test-keystore`), and the key operations of
+  `lzp_bn` (BN_LGRP from the generated table of the six named FFDH groups,
+  BN_LKEY, BN_LKOUT, BN_LREL, `make test-bn`). The key streams between the
+  key store and `lzp_bn` are tied off in `lzp_top`.
 
 ## 3. Build and test
 
@@ -313,11 +323,14 @@ That target was not run as one call.
 Every line below is a missed target, a feature not yet built, a test not yet
 written or a weakness found by a probe or by reasoning. Failing tests are
 listed in `dv/top/known_issues.txt`, which the test target reads so that a
-listed failure does not fail CI. One case is listed there now
-(`desc_bad_fields`, see the first row below).
+listed failure does not fail CI. The cases listed there now are the
+top-level RSA cases (`rsa_*` of `dv/top/tb/tests_rsa.cpp`), see the first row
+below.
 
 | Item | Reason |
 |---|---|
+| RSA_PRIV, RSA_CRT, FFDH_KEYGEN and FFDH are not yet built | opcodes 0x0B to 0x0E end with BAD_OPCODE. The slot kinds for their keys exist, and the span checks, the key streams, the group table and the key operations of `lzp_bn` are built and unit-tested, but no program uses them. The top-level RSA cases are written and fail with BAD_OPCODE, so they are listed in `dv/top/known_issues.txt` |
+| The key-isolation proof does not cover the slot metadata, the spans or the bnmem and modulus-buffer tags | the proofs of `make formal` were run on the key store with its metadata, but no property of theirs states the binding or span rules |
 | The cycle counts of `make test-seq-modexp` hold for its model of the memory port | the model gives the first word of a transfer 24 cycles after the request and one word every 2 cycles, and answers a store 20 cycles after the request. The counts at the ports are those of section 4, from the top-level cases |
 | The plain mode of the multiplier takes the length of B from its context, at most 32 words | above 2,048 bits MODEXP with PRIME loads a context of 32 words, forms r*(m - 1) from the two halves of m - 1 and loads the full context again, so it makes two plain products and two more context loads |
 | A tagged exponent bit (FlagError of LBIT) is not tested by the MODEXP_PUB program | the first stage has no source of tags, and `lzp_bn` then returns the bit as zero |
