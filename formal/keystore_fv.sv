@@ -385,11 +385,16 @@ module keystore_fv
               || u_keystore.u_load.load_slot_q >= NumSlots)));
       assert (!load_pending || (load_mode == 2'd0 && !load_active));
       assert (!load_active || load_ring_q == load_ring);
+      // the harness sends no span request, so the span unit stays idle
+      assert (!u_keystore.u_span.busy_o && !u_keystore.u_span.out_valid_q);
+      assert (!u_keystore.u_span.inflight_q && u_keystore.u_span.claim_q == '0);
       assert (u_keystore.s1_valid_q == req_s1_q);
       assert (!req_s1_q || u_keystore.s1_read_q == read_s1_q);
-      assert (!read_s1_q || u_keystore.s1_ok_q == read_ok_s1_q);
+      // a read refused for its kind or binding is owned all the same
+      assert (!read_s1_q || !u_keystore.s1_ok_q || read_ok_s1_q);
       assert (!read_s1_q || read_ring_s1_q == job_ring_i);
-      assert (!read_s1_q || !read_ok_s1_q || ram_rd_data == '0 || read_ring_s1_q == secret_ring);
+      assert (!read_s1_q || !u_keystore.s1_ok_q || ram_rd_data == '0
+              || read_ring_s1_q == secret_ring);
       assert (!(req_s1_q || rsp_valid) || job_open_q);
       assert (!job_open_q || job_held_q);
       assert (!rsp_valid || !read_s2_q || read_ring_s2_q == job_ring_q);

@@ -234,6 +234,11 @@ module keystore_status_fv
       end
       assert (g_copy[0].u_keystore.bound_q           == g_copy[1].u_keystore.bound_q);
       assert (g_copy[0].u_keystore.u_load.load_meta_q == g_copy[1].u_keystore.u_load.load_meta_q);
+      assert (!g_copy[0].u_keystore.u_span.busy_o && !g_copy[1].u_keystore.u_span.busy_o);
+      assert (!g_copy[0].u_keystore.u_span.out_valid_q && !g_copy[1].u_keystore.u_span.out_valid_q);
+      assert (g_copy[0].u_keystore.u_span.claim_q == '0 && g_copy[1].u_keystore.u_span.claim_q == '0);
+      assert (g_copy[0].u_keystore.job_window_q      == g_copy[1].u_keystore.job_window_q);
+      assert (g_copy[0].u_keystore.job_window_slot_q == g_copy[1].u_keystore.job_window_slot_q);
       assert (g_copy[0].u_keystore.scrub_done_q      == g_copy[1].u_keystore.scrub_done_q);
       assert (g_copy[0].u_keystore.s1_valid_q        == g_copy[1].u_keystore.s1_valid_q);
       assert (g_copy[0].u_keystore.s1_read_q         == g_copy[1].u_keystore.s1_read_q);
