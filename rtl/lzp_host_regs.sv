@@ -426,6 +426,13 @@ module lzp_host_regs
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // A $stable of the metadata struct sends every assertion of the top level
+  // to the simulator's slow general engine, so the held check reads a copy
+  // of its bits.
+  logic [$bits(lzp_key_meta_t)-1:0] key_meta_bits;
+
+  assign key_meta_bits = hkey_meta_o;
+
   b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axil_rsp_o.b_valid && !axil_req_i.b_ready |=> axil_rsp_o.b_valid && $stable(
@@ -444,8 +451,10 @@ module lzp_host_regs
       hkey_slot_o
   ) && $stable(
       hkey_ring_o
-  ) && $stable(
-      hkey_meta_o
+  ));
+  key_meta_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hkey_valid_o && !hkey_ready_i |=> $stable(
+      key_meta_bits
   ));
   no_write_in_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

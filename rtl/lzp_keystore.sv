@@ -478,66 +478,15 @@ module lzp_keystore
   // Slot state and metadata
   // ===========================================================================
 
-  slot_state_e                   state_d    [NumSlots];
-  ring_t                         owner_d    [NumSlots];
-  lzp_key_meta_t                 meta_d     [NumSlots];
-  logic          [ NumSlots-1:0] ec_valid_d;
-  logic          [NumCurves-1:0] bound_d;
+  // The metadata is written with the key and cleared with it. An EC key
+  // binds its curve entry, and the bound vector is taken from the next state
+  // so that it matches the slots in every cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : slot_update
+    slot_state_e                   state_next;
+    ring_t                         owner_next;
+    lzp_key_meta_t                 meta_next;
+    logic          [NumCurves-1:0] bound_next;
 
-  // The metadata is written with the key and cleared with it.
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      state_d[s] = state_q[s];
-      owner_d[s] = owner_q[s];
-      meta_d[s]  = meta_q[s];
-      if (zero_hit[s]) begin
-        state_d[s] = SlotScrubbing;
-        meta_d[s]  = '0;
-      end else if (scrub_write && scrub_slot == slot_t'(s)) begin
-        state_d[s] = SlotEmpty;
-        owner_d[s] = '0;
-        meta_d[s]  = '0;
-      end else if (first_accept && skey_slot == slot_t'(s)) begin
-        state_d[s] = first_scrub ? SlotScrubbing : SlotLoading;
-        owner_d[s] = skey_i.ring;
-        meta_d[s]  = '0;
-      end else if (load_abort && load_slot == slot_t'(s)) begin
-        state_d[s] = SlotScrubbing;
-        meta_d[s]  = '0;
-      end else if (write_commit && load_slot == slot_t'(s)) begin
-        state_d[s] = SlotValid;
-        owner_d[s] = load_ring;
-        meta_d[s]  = load_meta;
-      end else if (host_ok && hkey_slot_i == slot_t'(s)) begin
-        state_d[s] = SlotValid;
-        owner_d[s] = hkey_ring_i;
-        meta_d[s]  = hkey_meta_i;
-      end else if (job_write_ok && job_slot_i == slot_t'(s)) begin
-        state_d[s] = SlotValid;
-        owner_d[s] = job_ring_i;
-        meta_d[s]  = job_meta;
-      end else if (span_ram_wr && span_ram_addr == slot_t'(s)) begin
-        state_d[s] = SlotValid;
-        owner_d[s] = job_ring_i;
-        meta_d[s]  = span_ram_meta;
-      end
-    end
-  end
-
-  // An EC key binds its curve entry. The vector is registered from the next
-  // state, so it matches the slots in every cycle.
-  always_comb begin
-    bound_d = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      ec_valid_d[s] = (state_d[s] == SlotValid) && (meta_d[s].kind == KIND_EC)
-                    && (32'(meta_d[s].binding) < NumCurves);
-      if (ec_valid_d[s]) begin
-        bound_d[meta_d[s].binding[CurveWidth-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSlots; s++) begin
         state_q[s] <= SlotScrubbing;
@@ -546,12 +495,53 @@ module lzp_keystore
       end
       bound_q <= '0;
     end else begin
+      bound_next = '0;
       for (int s = 0; s < NumSlots; s++) begin
-        state_q[s] <= state_d[s];
-        owner_q[s] <= owner_d[s];
-        meta_q[s]  <= meta_d[s];
+        state_next = state_q[s];
+        owner_next = owner_q[s];
+        meta_next  = meta_q[s];
+        if (zero_hit[s]) begin
+          state_next = SlotScrubbing;
+          meta_next  = '0;
+        end else if (scrub_write && scrub_slot == slot_t'(s)) begin
+          state_next = SlotEmpty;
+          owner_next = '0;
+          meta_next  = '0;
+        end else if (first_accept && skey_slot == slot_t'(s)) begin
+          state_next = first_scrub ? SlotScrubbing : SlotLoading;
+          owner_next = skey_i.ring;
+          meta_next  = '0;
+        end else if (load_abort && load_slot == slot_t'(s)) begin
+          state_next = SlotScrubbing;
+          meta_next  = '0;
+        end else if (write_commit && load_slot == slot_t'(s)) begin
+          state_next = SlotValid;
+          owner_next = load_ring;
+          meta_next  = load_meta;
+        end else if (host_ok && hkey_slot_i == slot_t'(s)) begin
+          state_next = SlotValid;
+          owner_next = hkey_ring_i;
+          meta_next  = hkey_meta_i;
+        end else if (job_write_ok && job_slot_i == slot_t'(s)) begin
+          state_next = SlotValid;
+          owner_next = job_ring_i;
+          meta_next  = job_meta;
+        end else if (span_ram_wr && span_ram_addr == slot_t'(s)) begin
+          state_next = SlotValid;
+          owner_next = job_ring_i;
+          meta_next  = span_ram_meta;
+        end
+
+        state_q[s] <= state_next;
+        owner_q[s] <= owner_next;
+        meta_q[s]  <= meta_next;
+
+        if (state_next == SlotValid && meta_next.kind == KIND_EC
+            && 32'(meta_next.binding) < NumCurves) begin
+          bound_next[meta_next.binding[CurveWidth-1:0]] = 1'b1;
+        end
       end
-      bound_q <= bound_d;
+      bound_q <= bound_next;
     end
   end
 
