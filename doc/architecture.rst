@@ -903,8 +903,16 @@ and binding bits of all slots against a window mask formed from
 ``lzp_bn`` as 256-bit words repacked from the 576-bit slots, ceil(576L/256)
 words, and the job's window is latched for zeroization and loss until the
 job ends. FFDH_KEYGEN writes its destination span the other way (KS_SPANW
-and BN_LKOUT), and the key store holds host and secure-port writes to the
-window from the ownership check to the last word.
+and BN_LKOUT). A key-window commit waits while any span request is in the
+key store, and a secure-port first beat waits while it names a slot of a
+span being written, from the ownership check to the last slot write.
+
+The span requests and the secure-port load sit in their own modules beneath
+``lzp_keystore``. ``lzp_keystore_span`` keeps a lane buffer of twelve 64-bit
+lanes, which turns a 576-bit slot into 256-bit words and back, so a span
+streams one word a cycle while the RAM port reads or writes a slot every two
+or three cycles. ``lzp_keystore_load`` gathers the nine beats of a secure
+load.
 
 ``lzp_bn`` takes the key stream into bnmem tagged (BN_LKEY), cuts the
 components out of S by 64-bit offset and length (BN_LEXTR, tagged as their
