@@ -151,6 +151,7 @@ module modexp_tb_top
     .idle_o           (),
     .kill_i           (kill_i),
     .curve_perm_i     ('0),
+    .entry_bound_i    ('0),
     .job_active_o     (job_active_o),
     .job_o            (),
     .job_load_o       (),

@@ -262,6 +262,9 @@ module seq_tb_top
   // Sequencer
   // ===========================================================================
 
+  // curve entries that a valid EC slot is bound to, from the RTL key store
+  logic [15:0] entry_bound;
+
   lzp_seq u_seq (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -275,6 +278,7 @@ module seq_tb_top
     .idle_o           (idle_o),
     .kill_i           (kill_i),
     .curve_perm_i     (curve_perm_i),
+    .entry_bound_i    (entry_bound),
     .job_active_o     (job_active_o),
     .job_o            (job_running),
     .job_load_o       (job_load_o),
@@ -340,6 +344,7 @@ module seq_tb_top
   assign hkey_done_o     = 1'b0;
   assign hkey_ok_o       = 1'b0;
   assign ks_scrub_done_o = 1'b1;
+  assign entry_bound     = '0;
   assign dbg_slot_state_o = '0;
 `else
 
@@ -485,7 +490,7 @@ module seq_tb_top
     .slot_valid_o     (),
     .slot_scrub_o     (),
     .slot_owner_o     (),
-    .entry_bound_o    (),
+    .entry_bound_o    (entry_bound),
     .scrub_done_o     (ks_scrub_done_o)
   );
 
