@@ -386,7 +386,7 @@ module keystore_fv
       assert (!load_pending || (load_mode == 2'd0 && !load_active));
       assert (!load_active || load_ring_q == load_ring);
       // the harness sends no span request, so the span unit stays idle
-      assert (!u_keystore.u_span.busy_o && !u_keystore.u_span.out_valid_q);
+      assert (!u_keystore.u_span.busy_o && u_keystore.u_span.out_count_q == '0);
       assert (!u_keystore.u_span.inflight_q && u_keystore.u_span.claim_q == '0);
       assert (u_keystore.s1_valid_q == req_s1_q);
       assert (!req_s1_q || u_keystore.s1_read_q == read_s1_q);

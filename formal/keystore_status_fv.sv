@@ -235,7 +235,8 @@ module keystore_status_fv
       assert (g_copy[0].u_keystore.bound_q           == g_copy[1].u_keystore.bound_q);
       assert (g_copy[0].u_keystore.u_load.load_meta_q == g_copy[1].u_keystore.u_load.load_meta_q);
       assert (!g_copy[0].u_keystore.u_span.busy_o && !g_copy[1].u_keystore.u_span.busy_o);
-      assert (!g_copy[0].u_keystore.u_span.out_valid_q && !g_copy[1].u_keystore.u_span.out_valid_q);
+      assert (g_copy[0].u_keystore.u_span.out_count_q == '0
+              && g_copy[1].u_keystore.u_span.out_count_q == '0);
       assert (g_copy[0].u_keystore.u_span.claim_q == '0 && g_copy[1].u_keystore.u_span.claim_q == '0);
       assert (g_copy[0].u_keystore.job_window_q      == g_copy[1].u_keystore.job_window_q);
       assert (g_copy[0].u_keystore.job_window_slot_q == g_copy[1].u_keystore.job_window_slot_q);

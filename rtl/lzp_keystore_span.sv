@@ -103,8 +103,8 @@ module lzp_keystore_span
   logic                             inflight_q;
   logic                             inflight_ok_q;
   logic                             last_seen_q;
-  lzp_ks_word_t                     out_q;
-  logic                             out_valid_q;
+  lzp_ks_word_t                     out_q           [2];
+  logic          [             1:0] out_count_q;
 
   // ===========================================================================
   // Check
@@ -162,7 +162,8 @@ module lzp_keystore_span
   lane_count_t  merged_count;
   operand_t     incoming;
   logic         rd_final;
-  logic         out_free;
+  logic         out_pop;
+  logic         out_at;
   logic         emit;
   lane_count_t  kept_count;
   logic         rd_issue;
@@ -170,7 +171,9 @@ module lzp_keystore_span
 
   assign incoming = inflight_ok_q ? ram_rd_data_i : '0;
   assign rd_final = (next_q == len_q);
-  assign out_free = !out_valid_q || rd_ready_i;
+  // Two output words decouple the next slot read from the reader's ready.
+  assign out_pop  = (out_count_q != '0) && rd_ready_i;
+  assign out_at   = (out_count_q == 2'd1) && !out_pop;
 
   // ===========================================================================
   // Write stream
@@ -202,7 +205,7 @@ module lzp_keystore_span
     end
   end
 
-  assign emit = state_q == SpStream && out_free && words_left_q != '0
+  assign emit = state_q == SpStream && out_count_q != 2'd2 && words_left_q != '0
               && (merged_count >= lane_count_t'(WordLanes) || (rd_final && merged_count != '0));
   assign kept_count = !emit ? merged_count
                     : (merged_count > lane_count_t'(WordLanes)) ? merged_count - lane_count_t'(WordLanes)
@@ -244,8 +247,8 @@ module lzp_keystore_span
       inflight_q      <= 1'b0;
       inflight_ok_q   <= 1'b0;
       last_seen_q     <= 1'b0;
-      out_q           <= '0;
-      out_valid_q     <= 1'b0;
+      out_q           <= '{default: '0};
+      out_count_q     <= '0;
     end else if (flush_i) begin
       state_q       <= SpIdle;
       window_q      <= '0;
@@ -257,8 +260,8 @@ module lzp_keystore_span
       inflight_q    <= 1'b0;
       inflight_ok_q <= 1'b0;
       last_seen_q   <= 1'b0;
-      out_q         <= '0;
-      out_valid_q   <= 1'b0;
+      out_q         <= '{default: '0};
+      out_count_q   <= '0;
       if (!job_active_i) begin
         claim_q <= '0;
       end
@@ -305,17 +308,18 @@ module lzp_keystore_span
           end
           lane_q  <= emit ? merged >> BnWordWidth : merged;
           count_q <= kept_count;
-          if (emit) begin
-            out_q.data   <= merged[BnWordWidth-1:0];
-            out_q.last   <= (words_left_q == word_count_t'(1));
-            out_valid_q  <= 1'b1;
-            words_left_q <= words_left_q - 1'b1;
-          end else if (rd_ready_i) begin
-            out_valid_q <= 1'b0;
+          if (out_pop) begin
+            out_q[0] <= out_q[1];
+            out_q[1] <= '0;
           end
-          if (!emit && rd_ready_i && out_valid_q && out_q.last) begin
+          if (emit) begin
+            out_q[out_at].data <= merged[BnWordWidth-1:0];
+            out_q[out_at].last <= (words_left_q == word_count_t'(1));
+            words_left_q <= words_left_q - 1'b1;
+          end
+          out_count_q <= out_count_q - 2'(out_pop) + 2'(emit);
+          if (words_left_q == '0 && (out_count_q == '0 || (out_count_q == 2'd1 && out_pop))) begin
             state_q <= SpIdle;
-            out_q   <= '0;
           end
         end
 
@@ -391,8 +395,8 @@ module lzp_keystore_span
     end
   end
 
-  assign rd_valid_o = out_valid_q;
-  assign rd_word_o  = out_q;
+  assign rd_valid_o = out_count_q != '0;
+  assign rd_word_o  = out_q[0];
 
   // ===========================================================================
   // Assertions
