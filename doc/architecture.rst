@@ -905,7 +905,7 @@ words, and the job's window is latched for zeroization and loss until the
 job ends. FFDH_KEYGEN writes its destination span the other way (KS_SPANW
 and BN_LKOUT). A key-window commit waits while any span request is in the
 key store, and a secure-port first beat waits while it names a slot of a
-span being written, from the ownership check to the last slot write.
+span being read or written, from the span check to the last word.
 
 The span requests and the secure-port load sit in their own modules beneath
 ``lzp_keystore``. ``lzp_keystore_span`` keeps a lane buffer of twelve 64-bit

@@ -370,7 +370,8 @@ module lzp_keystore_span
   assign answer_len_o = len_q;
 
   assign busy_o = state_q != SpIdle;
-  assign lock_o = (state_q == SpWrite) ? window_q : '0;
+  // A secure load of a span slot waits for the span's reads or writes.
+  assign lock_o = (state_q == SpWrite || state_q == SpStream) ? window_q : '0;
   assign claim_o = claim_q;
 
   always_comb begin

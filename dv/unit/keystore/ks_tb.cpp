@@ -1594,6 +1594,37 @@ int main(int argc, char **argv) {
     return !w.error && waited && st == kStatusOk && !r.error && r.data == k;
   });
 
+  run("secure load of a slot being span-read waits for the reads", [&] {
+    clear_slots(20, 64);
+    auto keys = write_span(24, 6, kKindRsaCrt, 0, 3);
+    int first_taken = -1;
+    bool waited = false;
+    Key k = random_key(rng);
+    SpanRsp r = b.span(kOpSpan, 6, 24, kKindRsaCrt, 3, 0, false, {}, [&](int n) {
+      if (n < 10) dut->span_rd_ready_i = 0;
+      dut->skey_valid_i = n >= 2 && first_taken < 0;
+      dut->skey_slot_i = 26;
+      dut->skey_ring_i = 6;
+      dut->skey_meta_i = meta(kKindCont, 24);
+      dut->skey_data_i = k[0];
+      dut->skey_last_i = 0;
+      b.eval();
+      if (n > 2 && n < 10) waited |= !dut->skey_ready_o;
+      if (n > 2 && n < 10 && dut->skey_ready_o) waited = false;
+      if (dut->skey_valid_i && dut->skey_ready_o) first_taken = n;
+    });
+    dut->skey_valid_i = 0;
+    if (first_taken < 0) b.skey_beat(26, 6, k[0], false);
+    dut->skey_meta_i = 0;
+    for (int i = 1; i < kBeats; i++) b.skey_beat(26, 6, k[i], i == kBeats - 1);
+    int st = b.skey_response();
+    keys[2] = k;
+    SpanRsp again = b.span(kOpSpan, 6, 24, kKindRsaCrt, 3, 0, false);
+    dut->job_active_i = 0;
+    return !r.error && r.words.size() == 7 && waited && first_taken > 10 && st == kStatusOk &&
+           !again.error && again.words == span_words(keys);
+  });
+
   run("the job's span window covers slot loss and fault zeroization", [&] {
     clear_slots(20, 64);
     for (int s = 50; s < 54; s++) b.host_commit(s, s == 52 ? 9 : 4, random_key(rng));
