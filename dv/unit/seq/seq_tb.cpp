@@ -102,13 +102,15 @@ class Harness {
     top_->done_ready_i = 1;
     top_->job_valid_i = 0;
     top_->hkey_valid_i = 0;
+    top_->hkey_meta_i = 0;
     clock_.reset_by([&] { step(); }, 4, 40);
     for (int i = 0; i < 2000 && !top_->ks_scrub_done_o; i++) step();
     if (debug_) printf("keystore scrub done %d at cycle %llu\n", top_->ks_scrub_done_o, (unsigned long long)env_.cycle);
   }
 
   // key into a slot, by the host window when the keystore is RTL
-  bool host_key(int slot, int ring, const Bn& d) {
+  // The key is an EC key bound to the curve entry of the jobs that read it.
+  bool host_key(int slot, int ring, const Bn& d, int entry) {
     if (!is_rtl(kKeys)) {
       env_.slots[slot].valid = true;
       env_.slots[slot].owner = ring;
@@ -120,6 +122,7 @@ class Harness {
     for (int i = 0; i < 18; i++) top_->hkey_data_i[i] = w[i];
     top_->hkey_slot_i = slot;
     top_->hkey_ring_i = ring;
+    top_->hkey_meta_i = static_cast<uint32_t>(entry & 63) << 5;
     lzp_tb::send(*this, top_->hkey_valid_i, top_->hkey_ready_o, 1000);
     if (debug_) printf("key window: slot %d state %d\n", slot, top_->dbg_slot_state_o);
     bool done = lzp_tb::wait_for(*this, top_->hkey_done_o, 1000) >= 0;
@@ -602,8 +605,8 @@ static bool out_point(Harness& h, const RefCurve& c, const Bn& qx, const Bn& qy)
   return out_is(h, (c.m + 7) / 8, qx, qy);
 }
 
-static void set_slot(Harness& h, int slot, int ring, const Bn& d) {
-  if (!h.host_key(slot, ring, d)) printf("  key window commit to slot %d refused\n", slot);
+static void set_slot(Harness& h, int slot, int ring, const Bn& d, int entry) {
+  if (!h.host_key(slot, ring, d, entry)) printf("  key window commit to slot %d refused\n", slot);
 }
 
 static JobResult ecdh(Harness& h, const RefCurve& c, int entry, int slot, bool cofactor,
@@ -757,7 +760,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
       Bn d = rand_below(c.n, 200 + 10 * cof + i), k = d, sx, sy;
       if (cof) BN_mul(k.get(), d.get(), c.h.get(), ctx());
       ec_mul(c.g, k, qpx, qpy, &sx, &sy);
-      set_slot(h, 3, 0, d);
+      set_slot(h, 3, 0, d, entry);
       r = ecdh(h, c, entry, 3, cof, qpx, qpy);
       bool one_ok = r.status == kOk && get_le(env, kOut0, f) == sx;
       if (!one_ok) printf("  ecdh %d/%d: status %s\n", cof, i, status_name(r.status));
@@ -774,7 +777,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
     Bn d = rand_below(c.n, 400), k, sx2, sy2;
     BN_mul(k.get(), d.get(), c.h.get(), ctx());
     ec_mul(c.g, k, tx, ty, &sx2, &sy2);
-    set_slot(h, 3, 0, d);
+    set_slot(h, 3, 0, d, entry);
     r = ecdh(h, c, entry, 3, false, tx, ty);
     check(r.status == kPointInvalid, n + " plain ECDH with a peer outside the subgroup gives POINT_INVALID");
     r = ecdh(h, c, entry, 3, true, tx, ty);
@@ -783,10 +786,10 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   }
 
   // key errors
-  set_slot(h, 4, 2, Bn(7));
+  set_slot(h, 4, 2, Bn(7), entry);
   r = ecdh(h, c, entry, 4, false, qpx, qpy);
   check(r.status == kKeyError, n + " ECDH with a slot of another ring gives KEY_ERROR");
-  set_slot(h, 5, 0, c.n);
+  set_slot(h, 5, 0, c.n, entry);
   r = ecdh(h, c, entry, 5, false, qpx, qpy);
   check(r.status == kKeyError, n + " ECDH with key >= n gives KEY_ERROR");
 
@@ -794,7 +797,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   r = point_mul(h, c, entry, c.n, px, bad_y);
   check(r.status == kScalarRange, n + " POINT_MUL k = n with a point off the curve gives SCALAR_RANGE, got " +
                                       std::string(status_name(r.status)));
-  set_slot(h, 6, 0, c.n);
+  set_slot(h, 6, 0, c.n, entry);
   load_point(h, c, px, bad_y);
   r = h.run(desc(kPointMul, entry, 0, 8, 6));
   check(r.status == kKeyError, n + " POINT_MUL slot k = n with a point off the curve gives KEY_ERROR, got " +
@@ -809,7 +812,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
 
   // early-end events on ECDH, which uses a key slot
   Bn d0 = rand_below(c.n, 300), k0 = d0, sx, sy;
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   BN_mul(k0.get(), d0.get(), c.h.get(), ctx());
   ec_mul(c.g, k0, qpx, qpy, &sx, &sy);
   JobResult base = ecdh(h, c, entry, 3, true, qpx, qpy);
@@ -817,20 +820,20 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kSlotLost);
   check(r.status == kKeyZeroized, n + " slot zeroized in the ladder gives KEY_ZEROIZED, got " +
                                       std::string(status_name(r.status)));
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   r = h.run(desc(kEcdh, entry, 0, 1, 3), 2, Harness::kSlotLost);
   check(r.status == kKeyZeroized, n + " slot zeroized before the key read gives KEY_ZEROIZED, got " +
                                       std::string(status_name(r.status)));
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kRefused);
   check(r.status == kFault && r.fault_zero,
         n + " refused store gives FAULT with the slot zeroized, got " +
             std::string(status_name(r.status)));
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   r = h.run(desc(kEcdh, entry, 0, 1, 3), 1500, Harness::kTimeout);
   check(r.status == kEntropyError, n + " entropy timeout gives ENTROPY_ERROR, got " +
                                        std::string(status_name(r.status)));
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   env.corrupt_after = base.cycles - 100;
   clear_out(h, f);
   r = h.run(desc(kEcdh, entry, 0, 1, 3));
@@ -840,7 +843,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   check(r.status == kFault && r.fault_zero && zero_out,
         n + " failed release check gives FAULT, no output and the slot zeroized, got " +
             std::string(status_name(r.status)));
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   env.mem_error[kIn0 & ~0xfffull] = true;
   r = h.run(desc(kEcdh, entry, 0, 1, 3));
   env.mem_error.clear();
@@ -850,7 +853,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   // entropy source stops, then recovers
   env.starve = true;
   env.ent_timeout = 400;
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   r = ecdh(h, c, entry, 3, true, qpx, qpy);
   env.starve = false;
   env.ent_timeout = 0x100000;
@@ -878,7 +881,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
                               DrawStop{Harness::kSlotLost, kKeyZeroized, "zeroize"}}) {
       env.starve = true;
       env.ent_timeout = timeout;
-      set_slot(h, 3, 0, d0);
+      set_slot(h, 3, 0, d0, entry);
       load_point(h, c, qpx, qpy);
       clear_out(h, 2 * f);
       r = h.run(desc(kEcdh, entry, 0, 1, 3), stop_at, s.what);
@@ -894,7 +897,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
                 status_name(s.status) + " and leaves the word of its edge, got " + status_name(r.status) +
                 " after " + std::to_string((int)r.cycles - stop_at) + " cycles, " +
                 std::to_string(r.words_after_event) + " words taken" + (held ? "" : ", word gone"));
-      set_slot(h, 3, 0, d0);
+      set_slot(h, 3, 0, d0, entry);
       r = ecdh(h, c, entry, 3, true, qpx, qpy);
       check(r.status == kOk && get_le(env, kOut0, f) == sx,
             n + " ECDH after the " + s.name + " of a starved draw with " + setting +
@@ -904,7 +907,7 @@ static void test_curve(Harness& h, const RefCurve& c, int entry, bool report_ste
   h.offer_with_event(false);
 
   // a zero field candidate is redrawn
-  set_slot(h, 3, 0, d0);
+  set_slot(h, 3, 0, d0, entry);
   std::vector<uint64_t> forced(1 + (c.m + 63) / 64, 0);
   forced[0] = 0x1234;
   h.force_words(forced);
@@ -990,14 +993,14 @@ static void test_keygen(Harness& h, const RefCurve& c, int entry) {
   check(r.status == kFault && r.fault_zero && no_q,
         n + " KEYGEN with a failed release check gives FAULT, stores nothing and zeroizes its slot, got " +
             std::string(status_name(r.status)));
-  set_slot(h, 10, 0, Bn(7));
+  set_slot(h, 10, 0, Bn(7), entry);
   r = h.run(desc(kKeygen, entry, 0, 0, 10), 1000, Harness::kRefused);
   check(r.status == kFault && r.fault_zero,
         n + " KEYGEN with a refused store gives FAULT and zeroizes its slot, got " +
             std::string(status_name(r.status)));
 
   // slot of another ring
-  set_slot(h, 20, 2, Bn(7));
+  set_slot(h, 20, 2, Bn(7), entry);
   clear_out(h, 2 * f);
   r = h.run(desc(kKeygen, entry, 0, 0, 20));
   bool untouched = true;
@@ -1236,7 +1239,7 @@ static void test_prime_ops(Harness& h, const PrimeRef& c, int entry) {
   for (int i = 0; i < 3; i++) {
     Bn d = rand_below(c.n, 620 + i), sx, sy;
     ec_mul(c.g, d, px, py, &sx, &sy);
-    set_slot(h, 3, 0, d);
+    set_slot(h, 3, 0, d, entry);
     prime_point(h, c, px, py);
     clear_out(h, 2 * c.f);
     r = h.run(desc(kEcdh, entry, 0, 0, 3));
@@ -1246,7 +1249,7 @@ static void test_prime_ops(Harness& h, const PrimeRef& c, int entry) {
   }
   check(keys.ok, n + " ECDH matches OpenSSL for 3 keys");
   check(keys.same, n + " ECDH trace identical for 3 keys");
-  set_slot(h, 5, 0, c.n);
+  set_slot(h, 5, 0, c.n, entry);
   prime_point(h, c, px, py);
   r = h.run(desc(kEcdh, entry, 0, 0, 5));
   check(r.status == kKeyError, n + " ECDH with key >= n gives KEY_ERROR");
@@ -1267,7 +1270,7 @@ static void test_prime_ops(Harness& h, const PrimeRef& c, int entry) {
   // a corrupted product in the ladder, model build only: the RTL hook hits lzp_gf2mul
   if (!kRtl) {
     Bn d = rand_below(c.n, 630);
-    set_slot(h, 3, 0, d);
+    set_slot(h, 3, 0, d, entry);
     prime_point(h, c, px, py);
     clear_out(h, 2 * c.f);
     env.corrupt_after = 20000;
@@ -1386,7 +1389,7 @@ static void test_prime_edges(Harness& h, const PrimeRef& c, int entry, bool full
     ok = true;
     for (const Bn& k : {Bn(0), Bn(1), Bn(2), nm1})
       for (uint64_t r : {0ull, ~0ull}) {
-        set_slot(h, 3, 0, k);
+        set_slot(h, 3, 0, k, entry);
         force_next(h, {r});
         prime_point(h, c, px, py);
         clear_out(h, 2 * c.f);
@@ -1414,11 +1417,11 @@ static void test_prime_edges(Harness& h, const PrimeRef& c, int entry, bool full
     for (const Bn& k : {c.n, np1}) {
       env.forced_words.clear();
       JobResult res = point_mul(h, c, entry, k, px, py);
-      set_slot(h, 3, 0, k);
+      set_slot(h, 3, 0, k, entry);
       prime_point(h, c, px, py);
       JobResult dh = h.run(desc(kEcdh, entry, 0, 0, 3));
       JobResult pm = h.run(desc(kPointMul, entry, 0, 8, 3));
-      set_slot(h, 25, 0, k);
+      set_slot(h, 25, 0, k, entry);
       JobResult sg = h.run(desc(kSign, entry, 0, 0, 25));
       bool one = res.status == kScalarRange && dh.status == kKeyError && pm.status == kKeyError &&
                  sg.status == kKeyError;
@@ -1446,7 +1449,7 @@ static void test_prime_edges(Harness& h, const PrimeRef& c, int entry, bool full
       bool one = res.status == kOk && out_point(h, c, qx, qy);
 
       Bn d = rand_below(c.n, 650), e = rand_below(c.n, 651);
-      set_slot(h, 25, 0, d);
+      set_slot(h, 25, 0, d, entry);
       put_le(env, kIn0, e, c.s);
       force_next(h, words);
       clear_out(h, 2 * c.s);
@@ -1507,7 +1510,7 @@ static void test_prime_cofactor(Harness& h, const PrimeRef& c, int entry) {
   Bn d = rand_below(c.n, 650), k, sx, sy;
   BN_copy(k.get(), d.get());
   BN_mul_word(k.get(), 4);
-  set_slot(h, 3, 0, d);
+  set_slot(h, 3, 0, d, entry);
   prime_point(h, c, tx, ty);
   r = h.run(desc(kEcdh, entry, 0, 0, 3));
   check(r.status == kPointInvalid,
@@ -1588,7 +1591,7 @@ static void test_sign(Harness& h, const std::string& name, EC_GROUP* g, int entr
       BN_lshift(top.get(), top.get(), n.bits());
       BN_add(ein.get(), ein.get(), top.get());
     }
-    set_slot(h, 3, 0, d);
+    set_slot(h, 3, 0, d, entry);
     put_le(env, kIn0, ein, len);
     clear_out(h, 2 * len);
     JobResult r = h.run(desc(kSign, entry, 0, 0, 3));
@@ -1604,7 +1607,7 @@ static void test_sign(Harness& h, const std::string& name, EC_GROUP* g, int entr
   // e = n is reduced to 0
   {
     Bn d = rand_below(n, 720);
-    set_slot(h, 3, 0, d);
+    set_slot(h, 3, 0, d, entry);
     put_le(env, kIn0, n, len);
     JobResult r = h.run(desc(kSign, entry, 0, 0, 3));
     Bn sr = get_le(env, kOut0, len), ss = get_le(env, kOut0 + len, len);
@@ -1612,14 +1615,14 @@ static void test_sign(Harness& h, const std::string& name, EC_GROUP* g, int entr
           name + " SIGN with e = n signs e = 0");
   }
 
-  set_slot(h, 4, 0, Bn(0));
+  set_slot(h, 4, 0, Bn(0), entry);
   JobResult r = h.run(desc(kSign, entry, 0, 0, 4));
   check(r.status == kKeyError, name + " SIGN with slot key 0 gives KEY_ERROR, got " +
                                    std::string(status_name(r.status)));
-  set_slot(h, 4, 0, n);
+  set_slot(h, 4, 0, n, entry);
   r = h.run(desc(kSign, entry, 0, 0, 4));
   check(r.status == kKeyError, name + " SIGN with slot key n gives KEY_ERROR");
-  set_slot(h, 4, 2, Bn(9));
+  set_slot(h, 4, 2, Bn(9), entry);
   r = h.run(desc(kSign, entry, 0, 0, 4));
   check(r.status == kKeyError, name + " SIGN with a slot of another ring gives KEY_ERROR");
 }
@@ -1888,7 +1891,7 @@ static void test_x25519(Harness& h, int entry) {
     bn_to_le(d, kb, 32);
     for (int j = 0; j < 32; j++) u[j] = rand() & 0xff;
     x25519_ref(kb, u, ref);
-    set_slot(h, 7, 0, d);
+    set_slot(h, 7, 0, d, entry);
     put(kIn0, u);
     clear_out(h, 32);
     JobResult r = h.run(desc(kX25519, entry, 0, 8, 7));
@@ -2258,7 +2261,7 @@ int main(int argc, char** argv) {
       ok &= r.status == kOk && out_point(h, k163, qx, qy);
       Bn d = rand_below(k163.n, 520 + i);
       ec_mul(k163.g, d, px, py, &sx, &sy);
-      set_slot(h, 6, 0, d);
+      set_slot(h, 6, 0, d, 0);
       r = ecdh(h, k163, 0, 6, false, px, py);
       ok &= r.status == kOk && get_le(env, kOut0, (k163.m + 7) / 8) == sx;
     }

@@ -112,6 +112,7 @@ module seq_tb_top
   output logic                        hkey_ready_o,
   input  logic [SlotWidth-1:0]        hkey_slot_i,
   input  logic [RingWidth-1:0]        hkey_ring_i,
+  input  lzp_key_meta_t               hkey_meta_i,
   input  logic [OperandWidth-1:0]     hkey_data_i,
   output logic                        hkey_done_o,
   output logic                        hkey_ok_o,
@@ -443,11 +444,6 @@ module seq_tb_top
     .bn_req_o      ()
   );
 
-  // window keys are EC keys bound to curve entry 0
-  lzp_key_meta_t hkey_meta;
-
-  assign hkey_meta = '0;
-
   lzp_keystore u_keystore (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -455,7 +451,7 @@ module seq_tb_top
     .hkey_ready_o     (hkey_ready_o),
     .hkey_slot_i      (hkey_slot_i),
     .hkey_ring_i      (hkey_ring_i),
-    .hkey_meta_i      (hkey_meta),
+    .hkey_meta_i      (hkey_meta_i),
     .hkey_data_i      (hkey_data_i),
     .hkey_done_o      (hkey_done_o),
     .hkey_ok_o        (hkey_ok_o),
