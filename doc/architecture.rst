@@ -291,8 +291,9 @@ by every zeroization, scrub and reset.
 
 A registered vector of 16 bits holds one bit per curve entry, set while a
 valid slot of kind EC is bound to that entry. It is formed from the valid,
-kind and binding flops of all 64 slots and follows a change of a slot one
-cycle later. The metadata is checked at two places, listed below.
+kind and binding flops of all 64 slots. It is registered from the slots'
+next state, so it matches the slots in every cycle. The metadata is checked
+at two places, listed below.
 
 * The key read of an elliptic-curve job compares the kind and binding of the
   slot with the job's curve entry beside the valid and owner checks, so a
@@ -300,6 +301,19 @@ cycle later. The metadata is checked at two places, listed below.
 * The sequencer refuses a CURVE_LOAD at admission when the bit of its entry
   is set, and ``lzp_curvetab`` refuses the commit of an entry whose bit is
   set, which leaves the entry invalid.
+
+The secure-port load and the span requests sit in modules of their own
+beneath ``lzp_keystore``. ``lzp_keystore_load`` gathers the nine beats of a
+secure load. ``lzp_keystore_span`` serves KS_SPAN and KS_SPANW, which no
+program issues yet. A span is checked in one step by comparing the valid,
+owner, kind and binding bits of all slots against a window mask formed from
+``key_slot`` and L. An accepted span is streamed as ceil(576L/256) words of
+256 bits through a lane buffer of twelve 64-bit lanes, so a span moves one
+word a cycle while the RAM port reads or writes a slot every two or three
+cycles. KS_SPANW writes a span the other way. A key-window commit waits
+while any span request is in the key store, and a secure-port first beat
+waits while it names a slot of a span being read or written, from the span
+check to the last word.
 
 Sequencer
 =========

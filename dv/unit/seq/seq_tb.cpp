@@ -102,12 +102,14 @@ class Harness {
     top_->done_ready_i = 1;
     top_->job_valid_i = 0;
     top_->hkey_valid_i = 0;
+    top_->hkey_meta_i = 0;
     clock_.reset_by([&] { step(); }, 4, 40);
     for (int i = 0; i < 2000 && !top_->ks_scrub_done_o; i++) step();
     if (debug_) printf("keystore scrub done %d at cycle %llu\n", top_->ks_scrub_done_o, (unsigned long long)env_.cycle);
   }
 
   // key into a slot, by the host window when the keystore is RTL
+  // The key is an EC key bound to the curve entry of the jobs that read it.
   bool host_key(int slot, int ring, const Bn& d, int entry) {
     if (!is_rtl(kKeys)) {
       env_.slots[slot].valid = true;
@@ -120,7 +122,7 @@ class Harness {
     for (int i = 0; i < 18; i++) top_->hkey_data_i[i] = w[i];
     top_->hkey_slot_i = slot;
     top_->hkey_ring_i = ring;
-    top_->hkey_binding_i = entry;
+    top_->hkey_meta_i = static_cast<uint32_t>(entry & 63) << 5;
     lzp_tb::send(*this, top_->hkey_valid_i, top_->hkey_ready_o, 1000);
     if (debug_) printf("key window: slot %d state %d\n", slot, top_->dbg_slot_state_o);
     bool done = lzp_tb::wait_for(*this, top_->hkey_done_o, 1000) >= 0;
@@ -603,7 +605,6 @@ static bool out_point(Harness& h, const RefCurve& c, const Bn& qx, const Bn& qy)
   return out_is(h, (c.m + 7) / 8, qx, qy);
 }
 
-// window keys are EC keys bound to the curve entry of the jobs that use them
 static void set_slot(Harness& h, int slot, int ring, const Bn& d, int entry) {
   if (!h.host_key(slot, ring, d, entry)) printf("  key window commit to slot %d refused\n", slot);
 }

@@ -112,7 +112,7 @@ module seq_tb_top
   output logic                        hkey_ready_o,
   input  logic [SlotWidth-1:0]        hkey_slot_i,
   input  logic [RingWidth-1:0]        hkey_ring_i,
-  input  logic [BindingWidth-1:0]     hkey_binding_i,
+  input  lzp_key_meta_t               hkey_meta_i,
   input  logic [OperandWidth-1:0]     hkey_data_i,
   output logic                        hkey_done_o,
   output logic                        hkey_ok_o,
@@ -263,6 +263,9 @@ module seq_tb_top
   // Sequencer
   // ===========================================================================
 
+  // curve entries that a valid EC slot is bound to, from the RTL key store
+  logic [15:0] entry_bound;
+
   lzp_seq u_seq (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -342,6 +345,7 @@ module seq_tb_top
   assign hkey_done_o     = 1'b0;
   assign hkey_ok_o       = 1'b0;
   assign ks_scrub_done_o = 1'b1;
+  assign entry_bound     = '0;
   assign dbg_slot_state_o = '0;
 `else
 
@@ -440,17 +444,6 @@ module seq_tb_top
     .bn_req_o      ()
   );
 
-  logic [LzpCfg.NumCurves-1:0] entry_bound;
-
-  // window keys are EC keys bound to the entry the harness names
-  lzp_key_meta_t hkey_meta;
-
-  always_comb begin
-    hkey_meta         = '0;
-    hkey_meta.kind    = KIND_EC;
-    hkey_meta.binding = hkey_binding_i;
-  end
-
   lzp_keystore u_keystore (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -458,7 +451,7 @@ module seq_tb_top
     .hkey_ready_o     (hkey_ready_o),
     .hkey_slot_i      (hkey_slot_i),
     .hkey_ring_i      (hkey_ring_i),
-    .hkey_meta_i      (hkey_meta),
+    .hkey_meta_i      (hkey_meta_i),
     .hkey_data_i      (hkey_data_i),
     .hkey_done_o      (hkey_done_o),
     .hkey_ok_o        (hkey_ok_o),
@@ -527,7 +520,6 @@ module seq_tb_top
     .job_load_i  (job_load_o),
     .load_open_i (load_open_o),
     .job_curve_i (job_running.desc.curve[CurveWidth-1:0]),
-    .entry_bound_i(entry_bound),
     .req_valid_i (dp_valid_o[U_CTAB]),
     .req_ready_o (ct_ready),
     .req_i       (req),
