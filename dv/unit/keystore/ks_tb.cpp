@@ -1480,6 +1480,31 @@ int main(int argc, char **argv) {
     return written && !r.error && r.words == span_words(keys) && ec.error;
   });
 
+  run("KS_SPANW pads a short stream with zero and drops a long one's tail", [&] {
+    clear_slots(20, 64);
+    std::vector<Key> keys(3);
+    for (auto &k : keys) k = random_key(rng);
+    auto words = span_words(keys);
+    // four words fill slot 0 and seven lanes of slot 1
+    std::vector<Word> short_words(words.begin(), words.begin() + 4);
+    SpanRsp w1 = b.span(kOpSpanWrite, 6, 20, kKindFfdh, 3, 0, false, short_words);
+    std::vector<Key> padded(3, Key{});
+    padded[0] = keys[0];
+    for (int i = 0; i < 7; i++) padded[1][i] = keys[1][i];
+    SpanRsp r1 = b.span(kOpSpan, 6, 20, kKindFfdh, 3, 0, false);
+    // two words more than the span holds
+    auto long_words = words;
+    long_words.push_back(Word{1, 2, 3, 4});
+    long_words.push_back(Word{5, 6, 7, 8});
+    SpanRsp w2 = b.span(kOpSpanWrite, 6, 20, kKindFfdh, 3, 0, false, long_words);
+    SpanRsp r2 = b.span(kOpSpan, 6, 20, kKindFfdh, 3, 0, false);
+    b.eval();
+    bool free_after = dut->req_ready_o && !dut->span_wr_ready_o;
+    dut->job_active_i = 0;
+    return !w1.error && w1.taken == 4 && r1.words == span_words(padded) && !w2.error &&
+           w2.taken == long_words.size() && r2.words == span_words(keys) && free_after;
+  });
+
   run("KS_SPANW answers after its last slot is written", [&] {
     clear_slots(20, 64);
     std::vector<Key> keys(2);
