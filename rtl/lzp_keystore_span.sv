@@ -66,7 +66,10 @@ module lzp_keystore_span
   localparam int unsigned BufferLanes = SlotLanes + WordLanes - 1;
   localparam int unsigned BufferWidth = BufferLanes * LaneWidth;
   localparam int unsigned CountWidth = $clog2(BufferLanes + 1);
-  localparam int unsigned WordCountWidth = $clog2((31 * SlotLanes + WordLanes - 1) / WordLanes + 1);
+  localparam int unsigned MaxSpan = (1 << KeySpanWidth) - 1;
+  localparam int unsigned WordCountWidth = $clog2(
+      (MaxSpan * SlotLanes + WordLanes - 1) / WordLanes + 1
+  );
   localparam int unsigned SlotSumWidth = SlotWidth + 2;
 
   function automatic logic slot_present(slot_t slot);
