@@ -520,6 +520,7 @@ module seq_tb_top
     .job_load_i  (job_load_o),
     .load_open_i (load_open_o),
     .job_curve_i (job_running.desc.curve[CurveWidth-1:0]),
+    .entry_bound_i(entry_bound),
     .req_valid_i (dp_valid_o[U_CTAB]),
     .req_ready_o (ct_ready),
     .req_i       (req),
