@@ -236,11 +236,16 @@ LZP_TEST(keyobj_keygen_binding, 1605) {
 
   expect_check5_refusal(bench, 0, sign(EntryB, 16, digest_address, signature_out, 0), "SIGN on B with a KEYGEN key of A");
   expect_check5_refusal(bench, 0, ecdh(EntryB, setup.in, setup.out, 0, 16), "ECDH on B with a KEYGEN key of A");
+  auto refused = run_predicted(bench, 0, curve_load(bench, EntryA, curve), lzp::StCurveError,
+                               "CURVE_LOAD of A over a KEYGEN key of A");
+  if (refused.record.cycles != 0) fail("CURVE_LOAD blocked by a KEYGEN key has a nonzero count");
 
   // KEYGEN on B rebinds the slot
   run_predicted(bench, 0, keygen(EntryB, 16, public_out, 0), lzp::StOk, "KEYGEN on B");
   expect_check5_refusal(bench, 0, sign(EntryA, 16, digest_address, signature_out, 0), "SIGN on A with a KEYGEN key of B");
   run_predicted(bench, 0, sign(EntryB, 16, digest_address, signature_out, 0), lzp::StOk, "SIGN on B with its KEYGEN key");
+  run_predicted(bench, 0, curve_load(bench, EntryB, curve), lzp::StCurveError, "CURVE_LOAD of B over a KEYGEN key of B");
+  run_predicted(bench, 0, curve_load(bench, EntryA, curve), lzp::StOk, "CURVE_LOAD of A after the KEYGEN on B");
 }
 
 // =============================================================================
@@ -277,6 +282,15 @@ LZP_TEST(keyobj_curve_load_bound, 1606) {
   bench.key_window(0, 21, key, lzp::KeyMeta::cont(6));
   bench.key_window(0, 22, key, lzp::KeyMeta::ec(16 + 6));
   bench.load_curve(0, 6, other);
+
+  // an owner's overwrite moves the block with the binding
+  bench.key_window(1, 23, key, lzp::KeyMeta::ec(7));
+  run_predicted(bench, 0, curve_load(bench, 7, other), lzp::StCurveError, "CURVE_LOAD of 7 with a key bound to 7");
+  bench.key_window(1, 23, key, lzp::KeyMeta::head(lzp::KindRsaPriv, 7, 2));
+  bench.load_curve(0, 7, other);
+  bench.key_window(1, 23, key, lzp::KeyMeta::ec(8));
+  bench.load_curve(0, 7, curve);
+  run_predicted(bench, 0, curve_load(bench, 8, other), lzp::StCurveError, "CURVE_LOAD of 8 after the rebinding to 8");
 
   // zeroize and ring reset clear the metadata, and the loads go through
   zeroize_slot(bench, 17);
@@ -332,6 +346,19 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
   // a key bound to B does not disturb a load of A
   Bn key = random_scalar(bench, curve.n);
   load_with([&] { bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryB)); }, false, "with a key bound to B");
+
+  // refused commits bound to A change nothing
+  bench.key_window(0, 33, key, lzp::KeyMeta::ec(EntryB));
+  load_with([&] { bench.key_window(3, 33, key, lzp::KeyMeta::ec(EntryA)); }, false,
+            "with a commit bound to A into another ring's slot");
+  load_with([&] { bench.key_window(3, 34, key, lzp::KeyMeta::head(5, EntryA, 0)); }, false,
+            "with a commit of kind 5 bound to A");
+
+  // the owner rebinds slot 30 from B to A, and the slot is bound to A at the commit
+  load_with([&] { bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryA)); }, true, "with slot 30 rebound to A");
+  zeroize_slot(bench, 30);
+  bench.load_curve(0, EntryA, curve);
+  bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryB));
 
   // a key-window commit bound to A
   load_with([&] { bench.key_window(3, 31, key, lzp::KeyMeta::ec(EntryA)); }, true, "with a commit bound to A");
