@@ -211,7 +211,23 @@ class FaultFlow {
       bench_.wait_slot_scrubbed(KeySlot);
     }
     bench_.check_slot_registers("after FAULT");
+
+    // the zeroized slot lost its binding as well, so entry 0 can be loaded again
+    if (uses_slot_) reload_entry();
     return true;
+  }
+
+  void reload_entry() {
+    if (curve_) {
+      bench_.load_curve(0, 0, *curve_);
+      return;
+    }
+    lzp::Descriptor load;
+    load.opcode = lzp::OpCurveLoad;
+    load.in[0] = place_bytes(bench_, lzp::curve25519_block(), 0);
+    bench_.submit(0, load);
+    if (bench_.pending.back().expected.status != lzp::StOk) fail("harness: model refuses the X25519 reload after FAULT");
+    bench_.wait_job(0, 400000);
   }
 
   Bench& bench_;
@@ -294,6 +310,9 @@ void fault_keygen_foreign_slot(Bench& bench) {
   if (result.record.status != lzp::StOk)
     fail("ring " + std::to_string(Owner) + "'s job on its slot ended " + lzp::status_name(result.record.status));
   check_point_mul(bench, curve, result, owner_key, point, product, false);
+
+  // and its binding, which still blocks a load of entry 0
+  bench.load_curve(Intruder, 0, curve, lzp::StCurveError);
 }
 
 }  // namespace

@@ -418,6 +418,23 @@ LZP_TEST(keyobj_meta_cleared, 1608) {
   expect_check5_refusal(bench, 5, ecdh(EntryB, setup.in, setup.out, 0, 40), "ECDH on B with zero metadata");
   result = run_predicted(bench, 5, ecdh(EntryA, setup.in, setup.out, 0, 40), lzp::StOk, "ECDH on A with zero metadata");
   check_ecdh(bench, curve, result, key, setup.point, false, setup.out, false);
+
+  // a secure-port load that ends early zeroizes the slot with its binding
+  bench.key_window(5, 41, key, lzp::KeyMeta::ec(EntryB));
+  run_predicted(bench, 0, curve_load(bench, EntryB, curve), lzp::StCurveError, "CURVE_LOAD of B with slot 41 bound");
+  KeyLoad early{};
+  early.slot = 41;
+  early.ring = 5;
+  early.meta = lzp::KeyMeta::ec(EntryB);
+  early.count = 4;
+  early.last_beat = 3;
+  bench.skey.start(early);
+  bench.wait_until([&] { return !bench.skey.busy(); }, 5000, "response to a load ended early");
+  if (bench.skey.last().status != lzp::SkeyAborted) fail("a load with last on its fourth beat was not ABORTED");
+  bench.model.zeroize(41);
+  bench.wait_slot_scrubbed(41);
+  bench.check_slot_registers("after the aborted load of slot 41");
+  bench.load_curve(0, EntryB, curve);
 }
 
 }  // namespace tb
