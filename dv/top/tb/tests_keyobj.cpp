@@ -283,6 +283,9 @@ LZP_TEST(keyobj_curve_load_bound, 1606) {
   bench.key_window(0, 22, key, lzp::KeyMeta::ec(16 + 6));
   bench.load_curve(0, 6, other);
 
+  // a curve byte that names no entry is refused before any slot is looked at
+  run_predicted(bench, 0, curve_load(bench, 16 + 6, other), lzp::StBadCurve, "CURVE_LOAD of curve byte 22");
+
   // an owner's overwrite moves the block with the binding
   bench.key_window(1, 23, key, lzp::KeyMeta::ec(7));
   run_predicted(bench, 0, curve_load(bench, 7, other), lzp::StCurveError, "CURVE_LOAD of 7 with a key bound to 7");
