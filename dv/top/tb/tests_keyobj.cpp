@@ -380,6 +380,55 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
   check_ecdh(bench, curve, result, key, setup.point, false, setup.out, false);
 }
 
+// A slot that is loading blocks no CURVE_LOAD, also when it held a key bound
+// to the entry before the load's first beat. The secure-port load here ends
+// early, so the slot never becomes valid during the curve load.
+LZP_TEST(keyobj_loading_slot_curve_load, 1609) {
+  TwoEntries setup(bench);
+  const lzp::Curve& curve = setup.curve;
+  Bn key = random_scalar(bench, curve.n);
+  auto bytes = key.bytes(72, false);
+
+  for (bool held : {false, true}) {
+    std::string what = held ? "over a key bound to A" : "into an empty slot";
+    if (held) bench.key_window(0, 50, key, lzp::KeyMeta::ec(EntryA));
+    KeyLoad slow{};
+    slow.slot = 50;
+    slow.ring = 0;
+    slow.meta = lzp::KeyMeta::ec(EntryA);
+    slow.count = 4;
+    slow.last_beat = 3;
+    for (int beat = 0; beat < lzp::KeyBeats; ++beat) std::memcpy(&slow.beats[beat], &bytes[8 * beat], 8);
+    bench.skey.gap_chance = 99;
+    bench.skey.start(slow);
+    bench.wait_until([&] { return bench.skey.beats_sent() > 0; }, 5000, "first beat of the secure load " + what);
+    bench.model.slots[50] = lzp::Slot{lzp::SlotState::Loading, 0, Bn(), lzp::KeyMeta{}};
+
+    size_t reads = bench.memory.read_log.size();
+    bench.submit(0, curve_load(bench, EntryA, curve));
+    if (bench.pending.back().expected.status != lzp::StOk) fail("harness: model refuses the load " + what);
+    bench.wait_until(
+        [&] {
+          for (size_t i = reads; i < bench.memory.read_log.size(); ++i)
+            if (bench.memory.read_log[i].id == 1) return true;
+          return false;
+        },
+        5000, "parameter block read with a secure load " + what);
+    if (!bench.skey.busy()) fail("the secure load " + what + " ended before the block was read, case not exercised");
+
+    bench.wait_until([&] { return !bench.skey.busy(); }, 20000, "end of the secure load " + what);
+    if (bench.skey.last().status != lzp::SkeyAborted) fail("the secure load " + what + " ended early but was not ABORTED");
+    bench.model.zeroize(50);
+    auto result = bench.wait_job(0, 400000);
+    if (result.completion_cycle <= bench.skey.last().response_cycle)
+      fail("the curve load ended before the secure load " + what + ", case not exercised");
+    bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
+    bench.wait_slot_scrubbed(50);
+    bench.check_slot_registers("after the secure load " + what);
+  }
+  bench.skey.gap_chance = 0;
+}
+
 // =============================================================================
 // Metadata cleared with the key
 // =============================================================================
