@@ -381,23 +381,33 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
 }
 
 // A slot that is loading blocks no CURVE_LOAD, also when it held a key bound
-// to the entry before the load's first beat. The secure-port load here ends
-// early, so the slot never becomes valid during the curve load.
+// to the entry before the load's first beat. A secure-port load that ends
+// early leaves the curve load OK, and one that completes during it makes the
+// curve load end with CURVE_ERROR.
 LZP_TEST(keyobj_loading_slot_curve_load, 1609) {
   TwoEntries setup(bench);
   const lzp::Curve& curve = setup.curve;
   Bn key = random_scalar(bench, curve.n);
   auto bytes = key.bytes(72, false);
 
-  for (bool held : {false, true}) {
-    std::string what = held ? "over a key bound to A" : "into an empty slot";
-    if (held) bench.key_window(0, 50, key, lzp::KeyMeta::ec(EntryA));
+  struct Case {
+    bool held;
+    bool completes;
+    const char* what;
+  } cases[] = {{false, false, "into an empty slot, ended early"},
+               {true, false, "over a key bound to A, ended early"},
+               {true, true, "over a key bound to A, completed"}};
+  for (const auto& entry : cases) {
+    std::string what = entry.what;
+    if (entry.held) bench.key_window(0, 50, key, lzp::KeyMeta::ec(EntryA));
     KeyLoad slow{};
     slow.slot = 50;
     slow.ring = 0;
     slow.meta = lzp::KeyMeta::ec(EntryA);
-    slow.count = 4;
-    slow.last_beat = 3;
+    if (!entry.completes) {
+      slow.count = 4;
+      slow.last_beat = 3;
+    }
     for (int beat = 0; beat < lzp::KeyBeats; ++beat) std::memcpy(&slow.beats[beat], &bytes[8 * beat], 8);
     bench.skey.gap_chance = 99;
     bench.skey.start(slow);
@@ -417,13 +427,23 @@ LZP_TEST(keyobj_loading_slot_curve_load, 1609) {
     if (!bench.skey.busy()) fail("the secure load " + what + " ended before the block was read, case not exercised");
 
     bench.wait_until([&] { return !bench.skey.busy(); }, 20000, "end of the secure load " + what);
-    if (bench.skey.last().status != lzp::SkeyAborted) fail("the secure load " + what + " ended early but was not ABORTED");
-    bench.model.zeroize(50);
+    int status = entry.completes ? lzp::SkeyOk : lzp::SkeyAborted;
+    if (bench.skey.last().status != status)
+      fail("the secure load " + what + " answered " + std::to_string(bench.skey.last().status) + ", expected " +
+           std::to_string(status));
+    if (entry.completes) {
+      bench.model.slots[50] = lzp::Slot{lzp::SlotState::Valid, 0, key, slow.meta};
+      bench.pending.back().expected.status = lzp::StCurveError;
+      bench.pending.back().expected.note = "a secure load bound to the entry completed during the load";
+    } else {
+      bench.model.zeroize(50);
+    }
     auto result = bench.wait_job(0, 400000);
     if (result.completion_cycle <= bench.skey.last().response_cycle)
       fail("the curve load ended before the secure load " + what + ", case not exercised");
+    if (entry.completes) bench.model.curves[EntryA].valid = false;
     bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
-    bench.wait_slot_scrubbed(50);
+    if (!entry.completes) bench.wait_slot_scrubbed(50);
     bench.check_slot_registers("after the secure load " + what);
   }
   bench.skey.gap_chance = 0;
