@@ -391,6 +391,12 @@ Expected Model::curve_load(int ring, const Descriptor& desc, const MemoryReader&
   return expected;
 }
 
+uint8_t Model::curve_load_commit(int entry) {
+  if (!entry_bound(entry)) return StOk;
+  curves[entry].valid = false;
+  return StCurveError;
+}
+
 Expected Model::validate(const Descriptor& desc, const MemoryReader& read) {
   const Curve& curve = *curves[desc.curve].curve;
   Expected expected;

@@ -230,6 +230,10 @@ class Model {
 
   // jobs
   Expected execute(int ring, const Descriptor& desc, const MemoryReader& read);
+  // The status of a CURVE_LOAD of the entry that passed its checks, at its
+  // commit. A slot bound to the entry that became valid while the load ran
+  // refuses the commit and leaves the entry invalid.
+  uint8_t curve_load_commit(int entry);
   CompletionRecord complete(int ring, uint16_t index, uint8_t status);
 
   // RN_DRAW from entropy_used onwards, advancing it

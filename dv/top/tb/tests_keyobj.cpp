@@ -335,13 +335,14 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
     bench.step(1500);
     write();
     uint64_t written = bench.cycle();
-    if (blocks) {
-      bench.pending.back().expected.status = lzp::StCurveError;
-      bench.pending.back().expected.note = "a key bound to the entry became valid during the load";
-    }
+    lzp::Expected& expected = bench.pending.back().expected;
+    expected.status = bench.model.curve_load_commit(EntryA);
+    if ((expected.status == lzp::StCurveError) != blocks)
+      fail("harness: model gives " + std::string(lzp::status_name(expected.status)) + " at the commit of the load " +
+           what);
+    if (blocks) expected.note = "a key bound to the entry became valid during the load";
     auto result = bench.wait_job(0, 400000);
     if (result.completion_cycle <= written) fail("the load ended before the key was written " + what + ", case not exercised");
-    if (blocks) bench.model.curves[EntryA].valid = false;
     bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
     return result;
   };
@@ -433,15 +434,18 @@ LZP_TEST(keyobj_loading_slot_curve_load, 1609) {
            std::to_string(status));
     if (entry.completes) {
       bench.model.slots[50] = lzp::Slot{lzp::SlotState::Valid, 0, key, slow.meta};
-      bench.pending.back().expected.status = lzp::StCurveError;
-      bench.pending.back().expected.note = "a secure load bound to the entry completed during the load";
+      bench.secrets.push_back(key);
     } else {
       bench.model.zeroize(50);
     }
+    lzp::Expected& expected = bench.pending.back().expected;
+    expected.status = bench.model.curve_load_commit(EntryA);
+    if ((expected.status == lzp::StCurveError) != entry.completes)
+      fail("harness: model gives " + std::string(lzp::status_name(expected.status)) + " at the commit of the load " +
+           what);
     auto result = bench.wait_job(0, 400000);
     if (result.completion_cycle <= bench.skey.last().response_cycle)
       fail("the curve load ended before the secure load " + what + ", case not exercised");
-    if (entry.completes) bench.model.curves[EntryA].valid = false;
     bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
     if (!entry.completes) bench.wait_slot_scrubbed(50);
     bench.check_slot_registers("after the secure load " + what);
