@@ -236,11 +236,16 @@ LZP_TEST(keyobj_keygen_binding, 1605) {
 
   expect_check5_refusal(bench, 0, sign(EntryB, 16, digest_address, signature_out, 0), "SIGN on B with a KEYGEN key of A");
   expect_check5_refusal(bench, 0, ecdh(EntryB, setup.in, setup.out, 0, 16), "ECDH on B with a KEYGEN key of A");
+  auto refused = run_predicted(bench, 0, curve_load(bench, EntryA, curve), lzp::StCurveError,
+                               "CURVE_LOAD of A over a KEYGEN key of A");
+  if (refused.record.cycles != 0) fail("CURVE_LOAD blocked by a KEYGEN key has a nonzero count");
 
   // KEYGEN on B rebinds the slot
   run_predicted(bench, 0, keygen(EntryB, 16, public_out, 0), lzp::StOk, "KEYGEN on B");
   expect_check5_refusal(bench, 0, sign(EntryA, 16, digest_address, signature_out, 0), "SIGN on A with a KEYGEN key of B");
   run_predicted(bench, 0, sign(EntryB, 16, digest_address, signature_out, 0), lzp::StOk, "SIGN on B with its KEYGEN key");
+  run_predicted(bench, 0, curve_load(bench, EntryB, curve), lzp::StCurveError, "CURVE_LOAD of B over a KEYGEN key of B");
+  run_predicted(bench, 0, curve_load(bench, EntryA, curve), lzp::StOk, "CURVE_LOAD of A after the KEYGEN on B");
 }
 
 // =============================================================================
@@ -277,6 +282,18 @@ LZP_TEST(keyobj_curve_load_bound, 1606) {
   bench.key_window(0, 21, key, lzp::KeyMeta::cont(6));
   bench.key_window(0, 22, key, lzp::KeyMeta::ec(16 + 6));
   bench.load_curve(0, 6, other);
+
+  // a curve byte that names no entry is refused before any slot is looked at
+  run_predicted(bench, 0, curve_load(bench, 16 + 6, other), lzp::StBadCurve, "CURVE_LOAD of curve byte 22");
+
+  // an owner's overwrite moves the block with the binding
+  bench.key_window(1, 23, key, lzp::KeyMeta::ec(7));
+  run_predicted(bench, 0, curve_load(bench, 7, other), lzp::StCurveError, "CURVE_LOAD of 7 with a key bound to 7");
+  bench.key_window(1, 23, key, lzp::KeyMeta::head(lzp::KindRsaPriv, 7, 2));
+  bench.load_curve(0, 7, other);
+  bench.key_window(1, 23, key, lzp::KeyMeta::ec(8));
+  bench.load_curve(0, 7, curve);
+  run_predicted(bench, 0, curve_load(bench, 8, other), lzp::StCurveError, "CURVE_LOAD of 8 after the rebinding to 8");
 
   // zeroize and ring reset clear the metadata, and the loads go through
   zeroize_slot(bench, 17);
@@ -318,13 +335,14 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
     bench.step(1500);
     write();
     uint64_t written = bench.cycle();
-    if (blocks) {
-      bench.pending.back().expected.status = lzp::StCurveError;
-      bench.pending.back().expected.note = "a key bound to the entry became valid during the load";
-    }
+    lzp::Expected& expected = bench.pending.back().expected;
+    expected.status = bench.model.curve_load_commit(EntryA);
+    if ((expected.status == lzp::StCurveError) != blocks)
+      fail("harness: model gives " + std::string(lzp::status_name(expected.status)) + " at the commit of the load " +
+           what);
+    if (blocks) expected.note = "a key bound to the entry became valid during the load";
     auto result = bench.wait_job(0, 400000);
     if (result.completion_cycle <= written) fail("the load ended before the key was written " + what + ", case not exercised");
-    if (blocks) bench.model.curves[EntryA].valid = false;
     bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
     return result;
   };
@@ -332,6 +350,19 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
   // a key bound to B does not disturb a load of A
   Bn key = random_scalar(bench, curve.n);
   load_with([&] { bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryB)); }, false, "with a key bound to B");
+
+  // refused commits bound to A change nothing
+  bench.key_window(0, 33, key, lzp::KeyMeta::ec(EntryB));
+  load_with([&] { bench.key_window(3, 33, key, lzp::KeyMeta::ec(EntryA)); }, false,
+            "with a commit bound to A into another ring's slot");
+  load_with([&] { bench.key_window(3, 34, key, lzp::KeyMeta::head(5, EntryA, 0)); }, false,
+            "with a commit of kind 5 bound to A");
+
+  // the owner rebinds slot 30 from B to A, and the slot is bound to A at the commit
+  load_with([&] { bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryA)); }, true, "with slot 30 rebound to A");
+  zeroize_slot(bench, 30);
+  bench.load_curve(0, EntryA, curve);
+  bench.key_window(3, 30, key, lzp::KeyMeta::ec(EntryB));
 
   // a key-window commit bound to A
   load_with([&] { bench.key_window(3, 31, key, lzp::KeyMeta::ec(EntryA)); }, true, "with a commit bound to A");
@@ -348,6 +379,78 @@ LZP_TEST(keyobj_commit_during_curve_load, 1607) {
   auto result = run_predicted(bench, 3, ecdh(EntryB, setup.in, setup.out, 0, 30), lzp::StOk,
                               "ECDH on B after the loads of A");
   check_ecdh(bench, curve, result, key, setup.point, false, setup.out, false);
+}
+
+// A slot that is loading blocks no CURVE_LOAD, also when it held a key bound
+// to the entry before the load's first beat. A secure-port load that ends
+// early leaves the curve load OK, and one that completes during it makes the
+// curve load end with CURVE_ERROR.
+LZP_TEST(keyobj_loading_slot_curve_load, 1609) {
+  TwoEntries setup(bench);
+  const lzp::Curve& curve = setup.curve;
+  Bn key = random_scalar(bench, curve.n);
+  auto bytes = key.bytes(72, false);
+
+  struct Case {
+    bool held;
+    bool completes;
+    const char* what;
+  } cases[] = {{false, false, "into an empty slot, ended early"},
+               {true, false, "over a key bound to A, ended early"},
+               {true, true, "over a key bound to A, completed"}};
+  for (const auto& entry : cases) {
+    std::string what = entry.what;
+    if (entry.held) bench.key_window(0, 50, key, lzp::KeyMeta::ec(EntryA));
+    KeyLoad slow{};
+    slow.slot = 50;
+    slow.ring = 0;
+    slow.meta = lzp::KeyMeta::ec(EntryA);
+    if (!entry.completes) {
+      slow.count = 4;
+      slow.last_beat = 3;
+    }
+    for (int beat = 0; beat < lzp::KeyBeats; ++beat) std::memcpy(&slow.beats[beat], &bytes[8 * beat], 8);
+    bench.skey.gap_chance = 99;
+    bench.skey.start(slow);
+    bench.wait_until([&] { return bench.skey.beats_sent() > 0; }, 5000, "first beat of the secure load " + what);
+    bench.model.slots[50] = lzp::Slot{lzp::SlotState::Loading, 0, Bn(), lzp::KeyMeta{}};
+
+    size_t reads = bench.memory.read_log.size();
+    bench.submit(0, curve_load(bench, EntryA, curve));
+    if (bench.pending.back().expected.status != lzp::StOk) fail("harness: model refuses the load " + what);
+    bench.wait_until(
+        [&] {
+          for (size_t i = reads; i < bench.memory.read_log.size(); ++i)
+            if (bench.memory.read_log[i].id == 1) return true;
+          return false;
+        },
+        5000, "parameter block read with a secure load " + what);
+    if (!bench.skey.busy()) fail("the secure load " + what + " ended before the block was read, case not exercised");
+
+    bench.wait_until([&] { return !bench.skey.busy(); }, 20000, "end of the secure load " + what);
+    int status = entry.completes ? lzp::SkeyOk : lzp::SkeyAborted;
+    if (bench.skey.last().status != status)
+      fail("the secure load " + what + " answered " + std::to_string(bench.skey.last().status) + ", expected " +
+           std::to_string(status));
+    if (entry.completes) {
+      bench.model.slots[50] = lzp::Slot{lzp::SlotState::Valid, 0, key, slow.meta};
+      bench.secrets.push_back(key);
+    } else {
+      bench.model.zeroize(50);
+    }
+    lzp::Expected& expected = bench.pending.back().expected;
+    expected.status = bench.model.curve_load_commit(EntryA);
+    if ((expected.status == lzp::StCurveError) != entry.completes)
+      fail("harness: model gives " + std::string(lzp::status_name(expected.status)) + " at the commit of the load " +
+           what);
+    auto result = bench.wait_job(0, 400000);
+    if (result.completion_cycle <= bench.skey.last().response_cycle)
+      fail("the curve load ended before the secure load " + what + ", case not exercised");
+    bench.expect_read(reg::CurveValid, bench.model.curve_valid_mask(), "CURVE_VALID after the load " + what, 0xFFFF);
+    if (!entry.completes) bench.wait_slot_scrubbed(50);
+    bench.check_slot_registers("after the secure load " + what);
+  }
+  bench.skey.gap_chance = 0;
 }
 
 // =============================================================================
@@ -391,6 +494,23 @@ LZP_TEST(keyobj_meta_cleared, 1608) {
   expect_check5_refusal(bench, 5, ecdh(EntryB, setup.in, setup.out, 0, 40), "ECDH on B with zero metadata");
   result = run_predicted(bench, 5, ecdh(EntryA, setup.in, setup.out, 0, 40), lzp::StOk, "ECDH on A with zero metadata");
   check_ecdh(bench, curve, result, key, setup.point, false, setup.out, false);
+
+  // a secure-port load that ends early zeroizes the slot with its binding
+  bench.key_window(5, 41, key, lzp::KeyMeta::ec(EntryB));
+  run_predicted(bench, 0, curve_load(bench, EntryB, curve), lzp::StCurveError, "CURVE_LOAD of B with slot 41 bound");
+  KeyLoad early{};
+  early.slot = 41;
+  early.ring = 5;
+  early.meta = lzp::KeyMeta::ec(EntryB);
+  early.count = 4;
+  early.last_beat = 3;
+  bench.skey.start(early);
+  bench.wait_until([&] { return !bench.skey.busy(); }, 5000, "response to a load ended early");
+  if (bench.skey.last().status != lzp::SkeyAborted) fail("a load with last on its fourth beat was not ABORTED");
+  bench.model.zeroize(41);
+  bench.wait_slot_scrubbed(41);
+  bench.check_slot_registers("after the aborted load of slot 41");
+  bench.load_curve(0, EntryB, curve);
 }
 
 }  // namespace tb
