@@ -305,7 +305,9 @@ Expected Model::execute(int ring, const Descriptor& desc, const MemoryReader& re
   rings[ring].cons++;
 
   if (long_path && (desc.opcode == OpModexpPub || desc.opcode == OpModexp)) return modexp(ring, desc, read);
-  if (long_path && desc.opcode >= OpRsaPriv && desc.opcode <= OpFfdh) return long_key(ring, desc, read);
+  if (long_path && desc.opcode >= OpRsaPriv && desc.opcode <= OpFfdh &&
+      ((key_programs >> (desc.opcode - OpRsaPriv)) & 1))
+    return long_key(ring, desc, read);
 
   switch (desc.opcode) {
     case OpCurveLoad:

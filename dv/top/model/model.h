@@ -241,6 +241,9 @@ class Model {
 
   // long-integer stage of the build, on in every case
   bool long_path = true;
+  // key programs built, one bit per opcode from RSA_PRIV (0x0B) to FFDH
+  // (0x0E); the others end with BAD_OPCODE
+  uint8_t key_programs = 0;
   // the memory's response to a burst [begin, end), for the long programs'
   // BUS_ERROR, which comes before their input checks
   std::function<int(uint64_t begin, uint64_t end, bool write)> bus_response;

@@ -22,6 +22,7 @@ constexpr int Slot = 8;
 
 void rsa_boot(Bench& bench) {
   long_path_on(bench);
+  bench.model.key_programs = 0x0F;
   boot(bench);
   bench.setup_ring(Ring);
 }

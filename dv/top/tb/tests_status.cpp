@@ -44,6 +44,13 @@ LZP_TEST(status_refused_cycles, 210) {
     expect_refused(bench, 0, desc, lzp::StBadOpcode, "opcode " + std::to_string(opcode));
   }
 
+  // opcodes of the key programs, which this revision does not run
+  for (int opcode = 0x0B; opcode <= 0x0E; ++opcode) {
+    lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
+    desc.opcode = static_cast<uint8_t>(opcode);
+    expect_refused(bench, 0, desc, lzp::StBadOpcode, "reserved opcode " + std::to_string(opcode));
+  }
+
   // long-integer opcodes with the zero lengths of an elliptic-curve descriptor
   for (int opcode : {lzp::OpModexpPub, lzp::OpModexp}) {
     lzp::Descriptor desc = point_mul(0, in, scalar, out, 0);
