@@ -543,6 +543,7 @@ LZP_TEST(key_model_selfcheck, 4109) {
 
   // whole jobs on a model of its own
   lzp::Model model(77);
+  model.key_programs = 0x0F;
   Memory memory;
   auto reader = [&](uint64_t address, size_t length) { return memory.read(address, length); };
   const int ring = 3, slot = 20;
