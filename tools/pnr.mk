@@ -17,8 +17,7 @@ pnr-synth-%:
 	  --stages $(PNR_BUILD)/$*/eq/in/stages -o $(PNR_BUILD)/$*/syn/netlist.v \
 	  --stat $(PNR_BUILD)/$*/syn/netlist.stat $(PNR_RTL_FILES) > $(PNR_BUILD)/$*/syn/synth.log 2>&1 \
 	  || { tail -20 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }
-	@grep -E 'FLOW-040|FLOW-042' $(PNR_BUILD)/$*/syn/synth.log \
-	  || { echo "pnr-synth: no timing line in the log"; exit 1; }
+	$(call syn_timing,$(PNR_BUILD)/$*/syn/synth.log,pnr-synth-$*)
 
 # Layout of one unit under OpenROAD-flow-scripts, from the netlist above. The
 # flow's own steps run one at a time, because its rules write the constraints

@@ -36,6 +36,15 @@ SYN_DONT_USE   := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 SYN_ARGS        = $(addprefix --lib ,$(SYN_LIBS)) $(addprefix --dont-use ,$(SYN_DONT_USE)) \
                   --sdc syn/lzp.sdc --same-polarity --threads 8
 
+# Timing of a synthesis log. FLOW-042 says the clock was out of reach, and
+# the last FLOW-040 line must meet the clock with time to spare. A missing
+# or unparsed result line fails as well.
+SYN_MET := the clock of [0-9]+ ps is met with [0-9]+(\.[0-9]+)? ps to spare
+syn_timing = @grep -E '\[FLOW-04[026]\]' $(1); \
+  if grep -q '\[FLOW-042\]' $(1); then echo "$(2): clock out of reach (FLOW-042)"; exit 1; fi; \
+  grep '\[FLOW-040\]' $(1) | tail -n 1 | grep -qE '$(SYN_MET)' \
+    || { echo "$(2): no FLOW-040 line that meets the clock"; exit 1; }
+
 # ---------------------------------------------------------------------------
 # Targets that call the tools
 # ---------------------------------------------------------------------------
@@ -46,8 +55,7 @@ synth-unit:
 	$(GATESYN) --top $(UNIT) $(SYN_ARGS) -D SYNTHESIS -o $(BUILD)/synth/$(UNIT).v \
 	  --stat $(BUILD)/synth/$(UNIT).stat $(RTL_FILES) > $(BUILD)/synth/$(UNIT).log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$(UNIT).log; exit 1; }
-	@grep -E 'FLOW-040|FLOW-042|FLOW-046' $(BUILD)/synth/$(UNIT).log \
-	  || { echo "synth-unit: no timing line in the log"; exit 1; }
+	$(call syn_timing,$(BUILD)/synth/$(UNIT).log,synth-unit)
 
 # whole design, timed at the slow corner
 synth: UNIT = lzp_top
