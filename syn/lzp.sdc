@@ -5,6 +5,8 @@
 set clk_period     2604
 set port_max_share 0.30
 set port_min_delay 20
+set port_drive     BUFx2_ASAP7_75t_R
+set port_load      4.0
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
@@ -27,6 +29,11 @@ set_output_delay -clock clk {*}$port_options -min $port_min_delay               
 set reset_port [get_ports rst_ni]
 set_input_delay  -clock clk {*}$port_options -max [expr {$port_max_share * $clk_period}] $reset_port
 set_input_delay  -clock clk {*}$port_options -min $port_min_delay                          $reset_port
+
+# Every input but the clock is driven by a small buffer of the integrator,
+# and every output drives 4 fF, about 20 um of wire and a few cell inputs.
+set_driving_cell -lib_cell $port_drive -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load $port_load [all_outputs]
 
 # The reset is asserted asynchronously and released synchronously by the
 # integrator. Its tree is only built in layout, so before placement its
