@@ -350,17 +350,17 @@ The AXI4-Lite and secure key structs are laid out as the next table gives.
 Register Port
 -------------
 
-The AXI4-Lite port takes one write and one read at a time. AWREADY and
-WREADY are high while the block is out of reset and no write is in progress.
-A write takes effect at the edge at which the later of AW and W is taken,
-and BVALID rises one cycle later. A KEY_CMD write is the exception, because
-its response waits until the commit has been done or refused, and a commit
-waits for the key reads of a running job, which take priority. ARREADY is
-high while no read is in progress, and RVALID rises one cycle after the
-address is taken. A response is held until its ready is seen. Address bits
-[1:0] and the byte strobes are ignored, so every write writes the whole
-word. When a read and a write are taken at the same edge, the read returns
-the value from before the write. There is a single register port, so
+The AXI4-Lite port takes one write and one read at a time. AWREADY and WREADY
+are high while the block is out of reset and no write is in progress. A write
+takes effect at the edge at which the later of AW and W is taken, and BVALID
+is high from the cycle after that edge. A KEY_CMD write is the exception,
+because its response waits until the commit has been done or refused, and a
+commit waits for the key reads of a running job, which take priority. ARREADY
+is high while no read is in progress, and RVALID is high from the cycle after
+the edge that takes the address. A response is held until its ready is seen.
+Address bits [1:0] and the byte strobes are ignored, so every write writes the
+whole word. When a read and a write are taken at the same edge, the read
+returns the value from before the write. There is a single register port, so
 register writes act in the order in which the port takes them, and no two
 writes can reach one register in the same cycle.
 
@@ -465,27 +465,30 @@ halts the ring (section 8.10). EXOKAY is taken as OKAY.
 Entropy Port
 ------------
 
-The entropy port is a valid/ready stream of 64-bit words. The engine raises
-``ent_ready_o`` only while a draw of the running job waits for a word, and
-every word it takes is used by that draw. No word is taken ahead of a draw or
-discarded, except the words already taken by a draw that a stop of its job
-(abort, ring reset, zeroization, timeout) leaves unfinished. Section 7 gives
-the use of every word.
+The entropy port is a valid/ready stream of 64-bit words. Once ``ent_valid_i``
+is high, the source holds it and ``ent_data_i`` unchanged until the word is
+taken. The engine raises ``ent_ready_o`` only while a draw of the running job
+waits for a word, and every word it takes is used by that draw. No word is
+taken ahead of a draw or discarded, except the words already taken by a draw
+that a stop of its job (abort, ring reset, zeroization, timeout) leaves
+unfinished. Section 7 gives the use of every word.
 
 Secure Key Port
 ---------------
 
 The secure key port loads one 576-bit key into one slot in 9 beats of 64 bits.
 Beat j carries key bits [64j+63:64j], and the beat with ``last`` set ends the
-load. The slot, ring and key metadata (``meta``) of the first beat apply to
-the whole load, and those fields are ignored in the later beats. A load ends
-at its beat with ``last`` or at its ninth beat, whichever comes first. The
-engine then pulses ``skey_rsp_valid_o`` for one cycle with the status. A load
-that ends REFUSED or ABORTED at its ending beat is answered in the cycle after
-that beat. A complete load first writes its slot, which takes one cycle more,
-or longer while the key reads of a running job hold the key store, and
-``skey_ready_o`` stays low until then. The next load can start in the cycle of
-the pulse. The status values are listed in the table below.
+load. Once ``skey_valid_i`` is high, the source holds it and ``skey_i``
+unchanged until the beat is taken. The slot, ring and key metadata (``meta``)
+of the first beat apply to the whole load, and those fields are ignored in the
+later beats. A load ends at its beat with ``last`` or at its ninth beat,
+whichever comes first. The engine then pulses ``skey_rsp_valid_o`` for one
+cycle with the status. A load that ends REFUSED or ABORTED at its ending beat
+is answered in the cycle after that beat. A complete load first writes its
+slot, which takes one cycle more, or longer while the key reads of a running
+job hold the key store, and ``skey_ready_o`` stays low until then. The next
+load can start in the cycle of the pulse. The status values are listed in the
+table below.
 
 .. list-table::
    :header-rows: 1
@@ -504,8 +507,8 @@ the pulse. The status values are listed in the table below.
    * - ABORTED (2)
      - An accepted load did not complete. ``last`` came before the ninth
        beat, the ninth beat came without ``last``, or a zeroize command or a
-       reset of the load's ring reached the slot during the load. The slot is
-       zeroized.
+       reset of the load's ring reached the slot during the load, up to the
+       edge that writes the slot of a complete load. The slot is zeroized.
 
 A load whose ninth beat comes without ``last`` is longer than one slot. It
 ends at the ninth beat with ABORTED, or REFUSED if it was refused at its
@@ -596,7 +599,7 @@ The global registers are listed in the table below.
      - CTRL
      - RW
      - 0x00000000
-     - [0] QUIESCE, stops descriptor fetches and flush records.
+     - [0] QUIESCE, stops descriptor fetch grants and flush records.
    * - 0x00C
      - STATUS
      - RO
@@ -953,11 +956,12 @@ The programs treat their inputs as follows.
 * ECDSA uses e as given, an S-byte integer that the host has already cut to
   the leftmost bits(n) bits of the hash. The engine masks e to its low
   bits(n) bits and subtracts n once if e >= n.
-* X25519 masks bit 255 of u and reduces u mod p, and clamps the scalar
-  (bits 0, 1, 2 and 255 cleared, bit 254 set), as RFC 7748 requires. A key
-  from a slot uses bits [255:0] of the slot. The flags IN_BIG and OUT_BIG
-  apply to X25519 operands as to any other, so RFC 7748 byte strings need
-  both clear.
+* X25519 is defined on an entry that holds Curve25519 only. On another
+  Montgomery entry its results are not defined. It masks bit 255 of u and
+  reduces u mod p, and clamps the scalar (bits 0, 1, 2 and 255 cleared, bit
+  254 set), as RFC 7748 requires. A key from a slot uses bits [255:0] of the
+  slot. The flags IN_BIG and OUT_BIG apply to X25519 operands as to any other,
+  so RFC 7748 byte strings need both clear.
 * ECDH in plain mode checks, when h > 1, that the peer point Q satisfies
   n*Q = O, and then computes d*Q. In cofactor mode (COFACTOR set) it computes
   (h*d)*Q. Both modes end with POINT_INFINITY when the product is the point
@@ -1013,6 +1017,7 @@ apply, the first in the order of the checks of section 5.5 is reported.
      - POINT_INVALID
      - An input point failed its checks (range, on curve, not infinity,
        x != 0 on a binary curve, order). X25519 gave an all-zero result.
+       Nothing is written.
    * - 0x08
      - POINT_INFINITY
      - The result point is the point at infinity, including k = 0 for
@@ -1094,16 +1099,19 @@ the descriptor's ``curve`` byte.
      - Cofactor, 1, 2, 4 or 8.
    * - 2 to 3
      - m
-     - Binary degree, 113 to 571. Zero for other fields.
+     - Binary degree, 113 to 571. Ignored for other fields.
    * - 4 to 5
      - k1
-     - Highest middle exponent of the reduction polynomial.
+     - Highest middle exponent of the reduction polynomial. Ignored for
+       other fields.
    * - 6 to 7
      - k2
-     - Second middle exponent of a pentanomial, 0 for a trinomial.
+     - Second middle exponent of a pentanomial, 0 for a trinomial. Ignored
+       for other fields.
    * - 8 to 9
      - k3
-     - Lowest middle exponent of a pentanomial, 0 for a trinomial.
+     - Lowest middle exponent of a pentanomial, 0 for a trinomial. Ignored
+       for other fields.
    * - 10 to 15
      - zero
      - Must be zero.
@@ -1276,8 +1284,10 @@ checks have passed, so a job that ends with an input error takes no word.
 A timer counts the cycles in which ``ent_ready_o`` is high and
 ``ent_valid_i`` is low, and clears whenever a word is taken. It starts from
 zero with every draw, so no count carries over from a draw that a stop or a
-time-out ended. When it reaches ENT_TIMEOUT, the job ends with ENTROPY_ERROR
-at its next instruction boundary. ENT_TIMEOUT = 0 waits without limit.
+time-out ended. When it reaches ENT_TIMEOUT, ``ent_ready_o`` falls, so it is
+high for exactly ENT_TIMEOUT cycles without a word, and the job ends with
+ENTROPY_ERROR at its next instruction boundary. ENT_TIMEOUT = 0 waits without
+limit.
 
 A stop of the job (an abort or ring reset of its ring, a halt, or a
 zeroization of its slot) ends a draw that is waiting for a word. The draw
@@ -1382,12 +1392,15 @@ Prefetch
 --------
 
 At most two jobs are inside the block, one running and one held, and at most
-one descriptor fetch is outstanding. A fetch is issued when no descriptor is
+one descriptor fetch is outstanding. A fetch is granted when no descriptor is
 held or being fetched, a ring is eligible, and the engine is idle or the
-running job is in its quiet window (section 2.4). The held job starts when
-the running job has finished. A fetch is a 64-byte read at
-``DESC base + 64 * (CONS mod 2^SIZE)``, and the grant counts whether the read
-succeeds or not.
+running job is in its quiet window (section 2.4). A fetch is granted on the
+state before an edge, and its ARVALID rises two cycles after that edge, or
+later while job reads hold the read channel. A fetch granted in the edge of a
+write that clears ENABLE, starts an abort or a ring reset, or sets QUIESCE
+still goes out. The held job starts when the running job has finished. A fetch
+is a 64-byte read at ``DESC base + 64 * (CONS mod 2^SIZE)``, and the grant
+counts whether the read succeeds or not.
 
 A fetched descriptor that arrives while its ring is aborting, resetting or
 halted is discarded. A held descriptor is discarded when its ring starts an
@@ -1440,8 +1453,8 @@ the same edge leave it set. ``irq_o`` follows one edge later.
 Enable and Disable
 ------------------
 
-Clearing ENABLE stops new fetches from the ring. A running or held job of the
-ring completes normally. Setting ENABLE again resumes fetching at CONS.
+Clearing ENABLE stops new fetch grants to the ring. A running or held job of
+the ring completes normally. Setting ENABLE again resumes fetching at CONS.
 
 Abort
 -----
@@ -1453,7 +1466,9 @@ snapshot of PROD in the edge of the write and sets ABORTING. Then:
 1. The ring's running job stops at its next instruction boundary. Its
    outstanding transactions receive their responses, and its record is
    written with ABORTED. A job that had already finished keeps its own
-   status.
+   status. A job that the first three checks of section 5.5 refuse ends
+   either with its refusal and a count of 0 or, when the abort reaches it
+   first, with ABORTED and the cycles it ran.
 2. The ring's held descriptor, and a descriptor whose fetch is outstanding
    when it arrives, are discarded.
 3. Once no job of the ring is running, held or being fetched, the flush
@@ -1483,12 +1498,15 @@ reset stops therefore leaves no valid key, also when it wrote its key before
 the edge. Then:
 
 1. The ring's running job stops at its next instruction boundary, and its
-   held descriptor is discarded. No record is written for either.
+   held descriptor is discarded. No record is written for either, nor for a
+   finished job whose record still waits for the writer.
 2. Every outstanding transaction of the ring (descriptor fetch, job loads and
    stores, record writes) receives its response. These late responses move
-   no index or count and install no descriptor. A record write already
-   issued is completed, so its record can land in the completion ring, but
-   CPL_PROD does not count it.
+   no index or count and install no descriptor. A record write that the
+   writer took in or before the edge of the RESET write is completed, with
+   AWVALID up to two cycles after that edge or later behind job stores, so
+   its record can land in the completion ring, but CPL_PROD does not count
+   it.
 3. When none is outstanding, PROD, CONS, CPL_PROD and CPL_CONS become 0,
    ENABLE, HALTED and the halt cause clear, U and the timer clear,
    IRQ_CAUSE[r] and IRQ_ERR[r] clear, and RESETTING clears.
@@ -1501,8 +1519,9 @@ new.
 Halt
 ----
 
-A record write that gets SLVERR or DECERR halts its ring. HALTED is set, the
-halt cause takes the BRESP value, IRQ_ERR[r] is set, and ABORTING clears.
+A record write that gets SLVERR or DECERR halts its ring. In the edge of the
+failed B handshake, HALTED is set, the halt cause takes the BRESP value,
+IRQ_ERR[r] is set, and ABORTING clears.
 CPL_PROD does not move for the failed record. The ring's running job stops
 at its next instruction boundary and its held descriptor is discarded, with
 no record for either, and responses of the ring's other outstanding
@@ -1512,8 +1531,8 @@ record until a ring reset, which is the only way out of a halt.
 Quiesce
 -------
 
-While CTRL.QUIESCE is set, no descriptor is fetched and no flush record is
-written. A held job still starts, and running jobs complete with their
+While CTRL.QUIESCE is set, no descriptor fetch is granted and no flush record
+is written. A held job still starts, and running jobs complete with their
 records. STATUS.QUIESCED is set once IDLE is set as well. Aborts and ring
 resets keep running under QUIESCE, except that the flush waits. The flush
 issues no record from the edge of the QUIESCE write that sets it, and a flush
@@ -1779,8 +1798,9 @@ of each, are listed in the table below.
    * - Zeroize or ring reset and the first beat of a secure-port load, in
        one edge
      - The beat is judged first, against the slot as it was before the
-       edge. An accepted load is then aborted at once (ABORTED) and the slot
-       zeroized. A refused load stays REFUSED.
+       edge. An accepted load has its slot zeroized in that edge and is
+       answered ABORTED after its ending beat (section 2.6). A refused load
+       stays REFUSED.
    * - Zeroize and a job using the slot
      - The job ends with KEY_ZEROIZED at its next instruction boundary.
    * - Job key read and a write to another slot
@@ -1803,7 +1823,8 @@ of each, are listed in the table below.
      - The order is free. A load admitted after the slot became invalid
        runs, and one admitted before it is refused.
    * - QUIESCE and a ring eligible for fetch
-     - No fetch starts after the QUIESCE write takes effect.
+     - No fetch is granted after the QUIESCE write takes effect (section
+       8.4).
 
 Cycle Counts
 ============
@@ -1843,12 +1864,13 @@ latency of 10 cycles and no backpressure on any channel.
      - 550,000
 
 For every curve and every secret-scalar operation (KEYGEN, ECDH, SIGN,
-POINT_MUL and X25519), the count from job start to completion is the same
-for 200 random scalars and keys, whatever other rings and the key window do
-meanwhile. The count of such a job depends only on the curve, the program
-and the memory latency. A SIGN that draws a second nonce (r = 0 or s = 0) or
-repeats a draw with no accepted candidate is longer by a fixed amount per
-repetition, which is a public event.
+POINT_MUL and X25519), the count from job start to completion is the same for
+200 random scalars and keys, whatever other rings and the key window do
+meanwhile. The count of such a job depends only on the curve, the program, the
+memory latency and the placement of its operands (their addresses modulo 16
+and the operands that cross a 4 KiB boundary). A SIGN that draws a second
+nonce (r = 0 or s = 0) or repeats a draw with no accepted candidate is longer
+by a fixed amount per repetition, which is a public event.
 
 Long-Integer Programs
 =====================

@@ -227,7 +227,7 @@ The ring tests are listed in the table below, besides the model cases above.
    * - ``bus_desc_error``, ``bus_operand_error``, ``bus_result_error``
      - DESC_ERROR and BUS_ERROR records.
    * - ``ring_quiesce``
-     - No fetch under QUIESCE, QUIESCED once idle.
+     - No fetch granted under QUIESCE, QUIESCED once idle.
    * - ``ring_prefetch_limit``
      - At most one job running and one prefetched, with five posted.
    * - ``ring_reset_record_in_flight``
