@@ -31,7 +31,7 @@ set_input_delay  -clock clk {*}$port_options -max [expr {$port_max_share * $clk_
 set_input_delay  -clock clk {*}$port_options -min $port_min_delay                          $reset_port
 
 # Every input but the clock is driven by a small buffer of the integrator,
-# and every output drives 4 fF, about 20 um of wire and a few cell inputs.
+# and every output drives 4 fF, about 20 um of wire and one cell input.
 set_driving_cell -lib_cell $port_drive -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
 set_load $port_load [all_outputs]
 
