@@ -64,6 +64,13 @@ ifeq ($(PNR_UNIT),top)
 export HOLD_SLACK_MARGIN   = 30
 endif
 
+# The long-integer unit is repaired to 20 ps. At 10 ps the routed wires took
+# 10.7 ps of hold at BC from the path of lm_rsp_i into the feed's result
+# register, which repair had met with the global route's estimate.
+ifeq ($(PNR_UNIT),bn)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 # No static IR drop analysis, which the pass criteria do not include
 export PWR_NETS_VOLTAGES   =
 export GND_NETS_VOLTAGES   =
