@@ -31,7 +31,7 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 
-# The sequencer has 9,752 port pins, more than the edge of a die sized by its
+# The sequencer has 9,902 port pins, more than the edge of a die sized by its
 # cells can hold, so its die is sized for the pins and they take every track.
 ifeq ($(PNR_UNIT),seq)
 export CORE_UTILIZATION    = 18

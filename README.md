@@ -227,7 +227,7 @@ The make targets are listed in the table below.
 | `make test-top-long-int-full` | every long-integer case, the six of `LONG_INT_SLOW` in `dv/top/top.mk` included (MODEXP_PUB at 3,072 and 4,096 bits, MODEXP at 2,048, 3,072 and 4,096 bits), and the two MODEXP pairs at 2 jobs (outside CI) |
 | `make test-const-long-int` | the two MODEXP equal-count pairs at 2,048 bits, with and without PRIME, at 200 jobs each (outside CI) |
 | `make test-const-p521` | the four P-521 pairs of `make test-const-full` alone, 200 jobs each in 8 processes (outside CI) |
-| `make synth` | synthesis of the whole design at the ASAP7 slow corner |
+| `make synth` | synthesis of the whole design at the ASAP7 slow corner, failing where the clock is missed |
 | `make pnr` | layout of every unit at both corners, equivalence of each routed netlist and the figures of every unit (outside CI, Lanzhou-PKA Layout) |
 | `make pnr-top` | layout of `lzp_top` as one flat block with its RAM macros at both corners, on to the merged GDS, equivalence of the routed netlist and its figures (outside CI, Lanzhou-PKA Layout) |
 | `make gate` | the synthesized top through reset from unknown state, and one top-level case on it, after `make synth` if its netlist is missing or older than the RTL (outside CI) |
@@ -254,7 +254,9 @@ listed in Tools of the Project, in `tools/`.
 The figures below were measured on the design as it stands. Cycle counts
 are taken at the ports by the top-level testbench, from the doorbell write's
 B response to the completion record write's B response, on an idle engine
-with a memory latency of 10 cycles.
+with a memory latency of 10 cycles. The synthesis, layout and gate-level
+rows were measured on the RTL, constraints and layout settings of commit
+ca9f72a (Lanzhou-PKA Layout, section Units and Sizes).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -265,10 +267,10 @@ with a memory latency of 10 cycles.
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const-ci` (CI: the five sect163k1 pairs at 200, secp128r2 and X25519 at 2), `make test-const` (every pair, sect163k1 at 200 and the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 17 ps to spare (synthesis estimate, 667,225 cells, 91,716 of them registers) on the RTL of commit 535b52f, this tree's RTL but assertion code, by the synthesis step of `make pnr-top`; `make synth` on the RTL of commit 3a70de1, before this tree's unit changes, gave 663,261 cells with 94 ps. Release 1.0.0, without the long path, gave 521,183 cells and 70 ps | `make pnr-top`, `make synth` |
-| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script: host, dma, seq, rand, gfpmul and bn on the RTL of commit 3a70de1, and keystore, curvetab, rf, alu, inv and gf2mul on that of release 1.0.0 (commit 8479626). bn, dma, gfpmul (split into modules) and the assertions of rf and rand have changed in this tree since and were not laid out again (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | passes, third attempt, on the RTL of commit 535b52f (this tree's RTL but assertion code of `lzp_rf` and `lzp_rand`), with a 30 ps hold margin: die 618.4 um by 618.4 um, 963,267 cells and 34 macros at 36.8 % utilization, every net routed, no router DRC violation, setup slack 24.9 ps (WC) and 603.8 ps (BC), hold slack 54.2 ps (WC) and 18.8 ps (BC), routed netlist equal to its RTL (pass x, 1,762 s), layout 63.4 minutes with `PNR_CORES=4` on a shared machine. The second attempt, on release 1.0.0, missed hold by 2.5 ps (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
-| Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass (`ecdh_sect163k1_plain`, 32,973 cycles), on the netlist of the row above | `make gate` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 1 ps to spare by the synthesis estimate (687,726 cells, 95,800 of them registers), which assumes that layout buffers nets of high fanout; the whole-block layout below meets it after routing | `make synth`, `make pnr-top` |
+| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script; `lzp_bn` with a hold margin of 20 ps, after a first layout at 10 ps missed hold at BC by 0.7 ps (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
+| Layout, whole block at both corners | the same | passes with a 30 ps hold margin: die 626.4 um by 626.4 um, 976,810 cells and 34 macros at 36.4 % utilization, every net routed, no router DRC violation, setup slack 101.2 ps (WC) and 618.6 ps (BC), hold slack 41.6 ps (WC) and 21.3 ps (BC), routed netlist equal to its RTL (pass x, 856 s), layout 17.3 minutes with `PNR_CORES=4` (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
+| Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass on the netlist of `make synth` (`ecdh_sect163k1_plain`, 32,975 cycles) | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and `test-seq-rtl`, the default top-level cases but the three short stress cases, and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
 | Formal proofs | pass | 7 of 7: 6 unbounded at 2 rings and 4 slots or at full size, and the equivalence proof of planted bug M21 | `make formal` |
@@ -308,8 +310,8 @@ the case with `+verbose` (Lanzhou-PKA Top Testbench, section Running).
 | MODEXP 4,096 bits with PRIME, 4,096-bit exponent | no target | 10,869,911 (10,869,877) | `make test-top-long-int-full` (`modexp_4096`, second job) |
 | Equal counts of MODEXP over 200 bases, moduli and exponents | one count for each length pair and PRIME setting | met at 2,048 bits: one record count and one port count over 200 jobs in each PRIME setting on this tree's RTL, 1,388,953 and 1,388,987 without PRIME and 1,432,361 and 1,432,395 with it, each pair in 8 processes of 25 jobs. Other lengths run 2 jobs or, at 4,096 bits, the jobs of their cases | `make test-const-long-int CONST_SLICES=8` (200 jobs), `make test-top-long-int-ci` (2 jobs) |
 | sect163k1 POINT_MUL right after a long job | at most 3,453 cycles | 3,453 (3,419) | `make test-top-long-int` (`modexp_then_point_mul`) |
-| Synthesis of the long-integer units at 384 MHz | met | on this tree's RTL: `lzp_bn` 40,310 cells (7,996 registers) with 22 ps to spare, 47,809 cells before its span lookups were rebuilt; `lzp_gfpmul` with its long mode split into modules 222,728 cells (35,858 registers) with 20 ps, 218,640 cells and 61 ps before the split; `lzp_dma` 38,284 cells (6,282 registers) with 32 ps. Unchanged in their logic: `lzp_seq` 27,071 cells with 3 ps, `lzp_rand` 13,291 cells with 53 ps | `make synth-unit UNIT=U` |
-| Layout of `lzp_bn` at both corners | as for every unit | passes on the RTL of commit 3a70de1, before this tree's changes of the unit: 63,587 cells, setup slack 202.7 ps (WC) and 796.0 ps (BC), hold slack 42.5 ps and 7.5 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
+| Synthesis of the long-integer units at 384 MHz | met | `lzp_bn` 50,701 cells (9,578 registers) with 81 ps to spare, `lzp_gfpmul` 222,371 cells (35,858 registers) with 20 ps, `lzp_dma` 39,499 cells (6,297 registers) with 23 ps, `lzp_seq` 27,435 cells (3,498 registers) with 32 ps, `lzp_rand` 14,869 cells (3,706 registers) with 13 ps and `lzp_keystore` 27,164 cells (4,096 registers) with 19 ps | `make synth-unit UNIT=U` |
+| Layout of `lzp_bn` at both corners | as for every unit | passes with a hold margin of 20 ps: 74,732 cells, setup slack 368.8 ps (WC) and 799.1 ps (BC), hold slack 39.4 ps and 7.7 ps, every net routed, no DRC violation, routed netlist equal to its RTL (Lanzhou-PKA Layout, section Results) | `make pnr-unit-bn` |
 
 The RSA-2048 public and 4,096-bit rows were measured on the RTL before this
 tree. Its long store now checks its tags in one lookup, which shortens a job
@@ -340,7 +342,6 @@ below.
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
 | `.ci/run` misses its budget of 150 CPU-minutes, by 2.6 | on an idle 8-core machine, the run of the previous tree took 32 min 32 s wall and 222.2 CPU-minutes (the estimate of about 100 was wrong: CPU time hardly moves with load). After the second cut (section 3) the final run of this tree in a clean clone with an empty HOME passed (1,394,354 checks, 0 failed) in 22 min 49 s wall and 152.6 CPU-minutes, with one simulator build beside it for part of the run. What remains is mostly the default top-level cases in the coverage build (about 50 CPU-minutes in the timed run, without the stress cases), the planted-bug rows and the coverage builds themselves; running the default list under the simulator and only a chosen share with coverage would need per-case coverage files, which the harness does not write yet. `.ci/run` prints both times before its closing line. The next run, of the tree that added RN_LBITS and the sequencer-set transfers, in a clean clone with an empty HOME on an idle 8-core machine, passed (1,394,366 checks, 0 failed, 26 planted-bug rows of the changed units) in 10 min 26 s wall and 69.3 CPU-minutes; why it took less than half the CPU time of the run before was not found, so the miss stays listed. The run of the tree with typed key slots passed (1,394,557 checks) in 13 min 24 s wall and 79.7 CPU-minutes with other jobs on the machine |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
-| The synthesis estimate assumes that layout buffers nets of high fanout | the synthesis tool's own timing before any repair, with ideal clocks, gives -826.6 ps at 384 MHz on a path from `u_dma.order_rd_q[0]` to `u_gf2mul.u_fold1.value_o[57]` through one gate driving 28 loads, against +52 ps from its layout estimate (`make synth` on the RTL before the scrub of the long mode and the one-branch checks; the -826.6 ps from the tool's timing report, run by hand outside the make flow). The whole-block layout, which buffers such nets, has not been run on the long-integer RTL |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
 | The co-Z tail enters the XZ ladder step by a jump at the head of each of its 67 steps | the jumps add 65 cycles a job on P-256, P-384 and P-521 (`make test-top`, `make test-top-long`); a loop instruction that names its own body start would remove them, but needs a sequencer change |
@@ -356,7 +357,7 @@ below.
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time, `make test-seq-rtl`); no target needs the quotient look-ahead, so it is not built |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
-| The long mode roughly doubles the Montgomery multiplier | the unit grew from 109,908 to 220,595 cells (19,841 to 35,857 registers) in the synthesis estimate, and its slack at 384 MHz fell from 42 to 25 ps on a path of the short mode's final stage (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
+| The long mode roughly doubles the Montgomery multiplier | the unit has 222,371 cells (35,858 registers) in the synthesis estimate, against 109,908 cells (19,841 registers) without the long mode in release 1.0.0, with 20 ps to spare at 384 MHz (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
 | The context rules of the long port are checked by assertions only | using context 1 while context 0 is longer than 32 words, or lengthening context 0 beyond 32 words while context 1 has a product in flight, gives wrong results without an error |
