@@ -37,7 +37,7 @@ SYN_ARGS        = $(addprefix --lib ,$(SYN_LIBS)) $(addprefix --dont-use ,$(SYN_
                   --sdc syn/lzp.sdc --same-polarity --threads 8
 
 # Timing of a synthesis log. FLOW-042 says the clock was out of reach, and
-# the last FLOW-040 line must meet the clock with time to spare. A missing
+# the last FLOW-040 line must meet the clock, with no negative slack. A missing
 # or unparsed result line fails as well.
 SYN_MET := the clock of [0-9]+ ps is met with [0-9]+(\.[0-9]+)? ps to spare
 syn_timing = @grep -E '\[FLOW-04[026]\]' $(1); \
