@@ -56,9 +56,10 @@ Every unit is laid out at full size (``OperandWidth`` 576,
 cells and registers of the synthesis step of ``make pnr-unit-U``
 (``make pnr-top`` for the top) at the slow corner and the setup slack of
 its estimate in ps. Every figure of this document was measured on this tree's RTL,
-constraints and layout settings (commit ca9f72a). The runs of rf, dma and the
-top started at commit 5ca54d2, which differs from it only in comments and in
-the hold margin of bn.
+constraints and layout settings (commit ca9f72a). The runs of rf, dma,
+gfpmul and the top, ``make synth`` and both gate-level tests started at
+commit 5ca54d2. Its RTL, constraints and layout settings differ from those of
+ca9f72a only in one comment of the constraints and in the hold margin of bn.
 
 ============  ==================  =========  =========  =====  =====================================
 Unit          Top                 Cells      Registers  Slack  Macros
@@ -139,7 +140,7 @@ Block).
 ==========================  =====================================================
 Setting                     Value
 ==========================  =====================================================
-Corners                     WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C),
+Corners                     WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 0 C),
                             both timed at every step
 Macros                      ``fakeregfile_32x46``, ``fakeram7_256x256`` and
                             ``fakeram7_64x256``, with their Liberty in both corners
@@ -154,10 +155,10 @@ The sequencer has 9,902 port pins, more than the edge of a die sized by its
 cells can hold, so its die is sized for the pins at 18 % utilization. The
 random unit's 3,034 port pins exceed every second track of its die's edge,
 so they are placed on every track and its die stays sized by its cells.
-The long-integer unit is repaired to a hold margin of 20 ps, because its
-routed wires took up to 12 ps of hold at BC from the paths of ``lm_rsp_i``
-into the product feed's result register, which repair had met at 10 ps with
-the wires of the global route.
+The long-integer unit is repaired to a hold margin of 20 ps, because at
+10 ps its routed wires took 10.7 ps of hold at BC from a path of
+``lm_rsp_i`` into the product feed's result register, which repair had met
+with the wires of the global route.
 
 A layout passes when every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at either corner, and the
@@ -191,13 +192,12 @@ gf2mul      241,100  27,222    178.4      33.6       817.4      6.3       pass
 bn          74,732   14,876    368.8      39.4      799.1      7.7       pass x
 ==========  =======  ========  =========  ========  =========  ========  ===========
 
-Every unit passes at 2,604 ps. The first layout of bn, with the hold margin
-of 10 ps, had -0.7 ps of hold at BC on one path from ``lm_rsp_i``, and the
-row above is that of its second layout, with 20 ps.
+Every unit passes at 2,604 ps.
 
 The runs behind the rows are listed in the table below, with the wall time
-of the layout and of the proof. Each unit ran alone with ``PNR_CORES=2``,
-three units at a time beside the whole block's layout on one 8-core machine.
+of the layout and of the proof. Each unit ran in its own
+``make pnr-unit-U`` call with ``PNR_CORES=2``, up to three units at a time,
+beside the whole block's layout on one 8-core machine.
 
 ==========  ===========================  ======  ======
 Unit        Target                       Layout  Proof
@@ -223,10 +223,9 @@ The whole block is ``lzp_top`` synthesized flat and laid out flat by
 ``make pnr-top``, with its 34 RAM macros placed by the flow's macro placer.
 Its settings differ from a unit's in the three values given in the table
 below. The operand buses between the register file and the datapath units
-need more room for wires than any unit alone, and at 45 % and a density of
-0.60 the global route ran short of tracks. The hold margin covers the skew
-of the flat clock tree between a RAM macro, whose clock pin can lead the
-registers that capture its read data by over 200 ps, and those registers.
+need more room for wires than any unit alone, so the top gets a larger die
+and a sparser placement. The hold margin covers the skew of the flat clock
+tree between the RAM macros and the registers that capture their read data.
 
 ==========================  ==============
 Setting                     Value
@@ -291,11 +290,13 @@ Gate-Level Simulation
 The synthesized netlist of the full ``lzp_top`` (``make synth``, 687,726
 cells) is simulated with the kit's cell models and the project's own models
 of the three RAM macros in ``dv/gate``. The kit's register-file model is not
-used. The macro models return the old word on a read of the word written in
-the same cycle, and leave the read data unknown on a cycle without a read,
-as the RAM wrappers' own models do.
+used. The register-file model returns the old word on a read of the word
+written in the same cycle. Every model leaves the read data unknown on a
+cycle without a read, and the two single-port RAMs also on a write, as the
+RAM wrappers' own models do.
 
-The results are listed in the table below, as ``make gate`` gave them.
+The results are listed in the table below, as ``make gate-reset`` and
+``make gate-top`` gave them.
 
 =======================  ==================================================  ===========================
 Test                     Check                                               Result
@@ -305,7 +306,7 @@ Test                     Check                                               Res
                          ready, ``irq_o``) are known at every falling edge
 ``make gate-top``        top-level case ``ecdh_sect163k1_plain``: four       pass, 32,975 cycles, as on
                          sect163k1 ECDH jobs checked against OpenSSL and     the RTL, build 58 s in
-                         one peer outside the subgroup refused, two-state    4.6 GB, run 38 s
+                         one peer outside the subgroup refused, two-state    4.4 GiB, run 38 s
                          with random initial values
 =======================  ==================================================  ===========================
 

@@ -267,9 +267,9 @@ ca9f72a (Lanzhou-PKA Layout, section Units and Sizes).
 | P-521 SIGN | at most 550,000 cycles | 394,691 | `make test-top-long` (`cycles_sign_secp521r1`) |
 | Equal counts over 200 scalars and keys | every curve and secret-scalar operation | one record count and one port count in each of the 38 pairs run at 200 jobs (every program on sect163k1, sect283k1, x^233 + x^159 + 1, sect571r1, secp128r2, P-256, P-384, P-521 and Curve25519, listed in Lanzhou-PKA Top Testbench, section Equal Cycle Counts). P-521: KEYGEN 389,877, SIGN 394,691, POINT_MUL 390,144 and ECDH 390,134 at the ports | `make test-const-ci` (CI: the five sect163k1 pairs at 200, secp128r2 and X25519 at 2), `make test-const` (every pair, sect163k1 at 200 and the others at 2), `make test-const-full`, `make test-const-p521` (P-521) |
 | sect163k1 ladder step | 12 to 13 cycles | 12 | `make test-seq-rtl` |
-| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 1 ps to spare by the synthesis estimate (687,726 cells, 95,800 of them registers), which assumes that layout buffers nets of high fanout; the whole-block layout below meets it after routing | `make synth`, `make pnr-top` |
-| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script; `lzp_bn` with a hold margin of 20 ps, after a first layout at 10 ps missed hold at BC by 0.7 ps (Lanzhou-PKA Layout, section Results) | `make pnr`, `make pnr-unit-U` |
-| Layout, whole block at both corners | the same | passes with a 30 ps hold margin: die 626.4 um by 626.4 um, 976,810 cells and 34 macros at 36.4 % utilization, every net routed, no router DRC violation, setup slack 101.2 ps (WC) and 618.6 ps (BC), hold slack 41.6 ps (WC) and 21.3 ps (BC), routed netlist equal to its RTL (pass x, 856 s), layout 17.3 minutes with `PNR_CORES=4` (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
+| Clock, whole design, ASAP7 slow corner | 384 MHz | met with 1 ps to spare by the synthesis estimate (687,726 cells, 95,800 of them registers), which assumes that layout buffers nets of high fanout. The whole-block layout below meets it after routing | `make synth`, `make pnr-top` |
+| Layout, every unit at both corners | 384 MHz, every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | 12 of 12 units pass at full size, with the equivalence report of each routed netlist kept and read by the report script. `lzp_bn` is laid out with a hold margin of 20 ps (Lanzhou-PKA Layout, sections Layout Settings and Results) | `make pnr-unit-U` for each unit, then `make pnr-report` |
+| Layout, whole block at both corners | the same | passes with a 30 ps hold margin: die 626.4 um by 626.4 um, 976,810 cells, the 34 macros included, at 36.4 % utilization, every net routed, no router DRC violation, setup slack 101.2 ps (WC) and 618.6 ps (BC), hold slack 41.6 ps (WC) and 21.3 ps (BC), routed netlist equal to its RTL (pass x, 856 s), layout 17.3 minutes with `PNR_CORES=4` (Lanzhou-PKA Layout, section Whole Block) | `make pnr-top`, `make pnr-report-top` |
 | Gate-level checks of the synthesized top | reset from unknown state with every control output known, one top-level case | both pass on the netlist of `make synth` (`ecdh_sect163k1_plain`, 32,975 cycles) | `make gate` |
 | RTL line and branch coverage, cover points | 90 % each, every cover point | 97.9 % of lines and 98.5 % of branches over every unit test but `test-seq-long` and `test-seq-rtl`, the default top-level cases but the three short stress cases, and the shorter long-integer cases, 108 of 108 cover points reached and none excluded, in the final `.ci/run` of this tree (`lzp_bn` 99.7 % of lines, `lzp_bn_feed` 99.6 %, the modules of the long mode 75.7 % (`lzp_gfpmul_long_context`) to 98.1 %) | `make coverage` (in `.ci/run`) |
 | Ring-protocol model | no violation | none in 4 runs (5.5 million states in the largest, 3.5 minutes with two runs at a time), run after the doorbell rule was added. The model moves PROD only forward within the free space | `make model` |
@@ -357,7 +357,7 @@ below.
 | The Montgomery multiplier's latency is two to four times its occupancy C(s) | a chain of dependent products pays the full latency (the co-Z step on P-256 takes 125 cycles against 88 of multiplier time, `make test-seq-rtl`); no target needs the quotient look-ahead, so it is not built |
 | Planted bug M30 is waived as unobservable | the argument is written in `dv/mutants/waivers.tsv`; a PDR proof at full width did not finish in 17 minutes |
 | A CPL_CONS write is not checked against CPL_PROD | a write that passes a record not yet written lets later records of the ring overwrite it before software has seen it; the specification leaves this to software (Eligibility and Reservation), while a PROD write outside its rule is refused |
-| The long mode roughly doubles the Montgomery multiplier | the unit has 222,371 cells (35,858 registers) in the synthesis estimate, against 109,908 cells (19,841 registers) without the long mode in release 1.0.0, with 20 ps to spare at 384 MHz (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
+| The long mode roughly doubles the Montgomery multiplier | the unit has 222,371 cells (35,858 registers) in the synthesis estimate, against 109,908 cells (19,841 registers) before the long mode under the constraints of that time, with 20 ps to spare at 384 MHz (`make synth-unit UNIT=lzp_gfpmul`). Most of it is the two accumulator banks of 72 words with their six-word update windows, and the 4,096-bit modulus buffer |
 | Dependent long products pay a drain of 15 to 26 cycles each | a chain of dependent squarings takes C(s) plus 15, 18 and 26 cycles a product at s = 16, 32 and 64, counting every result chunk (`make test-gfpmul-long`). The plan allowed about 25 cycles. Only one final pass runs at a time |
 | A plain product always runs 4 * ceil(s/4) words of A | a product with a short A (the blinding product r*(m - 1) has a one-word A) takes as long as a full one, and plain products are limited to 32 words |
 | The context rules of the long port are checked by assertions only | using context 1 while context 0 is longer than 32 words, or lengthening context 0 beyond 32 words while context 1 has a product in flight, gives wrong results without an error |
