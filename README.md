@@ -340,7 +340,7 @@ below.
 | A plain product of more than 16 result chunks cannot be written back | the chunk index of the long-mode port has 4 bits. The blinding product r*(m - 1) is formed from two products of 9 chunks above 2,048 bits, so no program needs more. LPMUL is exercised by `make test-seq-modexp`, not by `make test-bn` |
 | A stream of `lzp_bn` waits on bank ports taken by product traffic | its time then depends on the products in flight, which depend on the instruction sequence only |
 | A long load holds RREADY low while a finished word waits for its bnmem bank | descriptor beats and the beats of later loads wait with it. The programs never overlap a transfer with long arithmetic, so the port grants at once unless the scrub runs |
-| `.ci/run` misses its budget of 150 CPU-minutes, by 2.6 | on an idle 8-core machine, the run of the previous tree took 32 min 32 s wall and 222.2 CPU-minutes (the estimate of about 100 was wrong: CPU time hardly moves with load). After the second cut (section 3) the final run of this tree in a clean clone with an empty HOME passed (1,394,354 checks, 0 failed) in 22 min 49 s wall and 152.6 CPU-minutes, with one simulator build beside it for part of the run. What remains is mostly the default top-level cases in the coverage build (about 50 CPU-minutes in the timed run, without the stress cases), the planted-bug rows and the coverage builds themselves; running the default list under the simulator and only a chosen share with coverage would need per-case coverage files, which the harness does not write yet. `.ci/run` prints both times before its closing line. The next run, of the tree that added RN_LBITS and the sequencer-set transfers, in a clean clone with an empty HOME on an idle 8-core machine, passed (1,394,366 checks, 0 failed, 26 planted-bug rows of the changed units) in 10 min 26 s wall and 69.3 CPU-minutes; why it took less than half the CPU time of the run before was not found, so the miss stays listed. The run of the tree with typed key slots passed (1,394,557 checks) in 13 min 24 s wall and 79.7 CPU-minutes with other jobs on the machine |
+| `.ci/run` has missed its budget of 150 CPU-minutes once | in a clean clone with an empty HOME on an 8-core machine, the runs of the last four trees took 152.6, 69.3, 79.7 and 76.6 CPU-minutes, the last (this tree's RTL, 1,394,557 checks, 0 failed) in 11 min 46 s wall. The cause of the spread was not found. Most of the time goes to the default top-level cases in the coverage build, the planted-bug rows and the coverage builds themselves; running the default list under the simulator and only a chosen share with coverage would need per-case coverage files, which the harness does not write yet. `.ci/run` prints both times before its closing line |
 | A stop during a long product is placed by time after the loads | the abort, halt, ring reset and `rst_ni` cases wait a fixed time from the plan's product times, and fail as a harness fault if the job stores first |
 | Coverage counts a line for every named property declaration that stays at zero | Verilator 5.052 gives such a line a point that an assertion run does not count; 14 of the 20 lines missed in `lzp_gfpmul_long.sv` by the long-path unit tests are of this kind. No exclusion is made |
 | The co-Z ladder runs its last 67 steps on the complete XZ ladder instead of the completion technique of "Faster Montgomery and double-add ladders for short Weierstrass curves" | exactness rests on the argument that every exceptional case of the co-Z formulas falls in those steps, which `make test-coz-ladder` checks on the model's copy of the ladders over every scalar of four small prime-order curves with six blinding words (the RTL is not involved); the first step count that could meet an exceptional case is L - 65, and the tail costs about 67 x 9 extra products a job |
